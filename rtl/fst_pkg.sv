@@ -134,8 +134,9 @@ package fst_pkg;
   localparam int unsigned OFLAG_BAD = 3;
   localparam int unsigned OFLAG_SIZE_BOUNDARY = 4;
   localparam int unsigned OFLAG_ADVANCE = 5;
-  localparam int unsigned OFLAG_READ_ERR = 6;
-  localparam int unsigned NUM_OFLAG = 7;
+  localparam int unsigned OFLAG_NEXT_INGESTED = 6;
+  localparam int unsigned OFLAG_PAIR_READY = 7;
+  localparam int unsigned NUM_OFLAG = 8;
 
   // Reset values of settings
   localparam logic [SIZE_W-1:0] RST_WIDTH = 12'd3840;
@@ -244,6 +245,8 @@ package fst_pkg;
   } fst_ing_ctx_t;
 
   typedef struct packed {
+    logic [SEQ_W-1:0] seq;
+    logic [31:0] frame_sad;
     logic bad;
     logic prev_valid;
     logic scene_cut;
