@@ -151,6 +151,10 @@ whole-register writes: a write with any strobe clear is ignored and answered OKA
 listed read as zero and ignore writes. An access to an offset not in the table is answered
 with SLVERR, and a write there changes nothing. A read of a write-only register returns zero.
 
+Address bits 1:0 are ignored. A write takes effect when both its AW and W transfers have
+arrived, and its B response follows two cycles after the later of them. R follows two cycles
+after AR. A write with a strobe clear to ``DESC_POST`` does not post.
+
 Access types are RO (read only), RW, W1C (write one to clear) and WO (write only). The
 *Group* column says when a written value takes effect:
 
@@ -447,11 +451,15 @@ Access types are RO (read only), RW, W1C (write one to clear) and WO (write only
      - Newest ingested frame's frame SAD
 
 Counters are 32 bits and wrap. Every read counter counts 32 bytes per data beat delivered,
-whether or not the beat carried an error. ``CNT_CLEAR`` takes effect in the cycle after the
-write, and an increment in that cycle is lost.
+whether or not the beat carried an error. ``CNT_CLEAR`` clears every counter in the cycle after the
+write, and increments in the write's cycle and in that cycle are lost.
 
 ``o_irq`` is high while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``. It is
-registered, so it follows a change of either by one cycle.
+registered, so it follows a change of either register by one cycle and an event by two.
+
+A read of ``OUT_COUNT`` copies the record that was latched before the read's cycle, so a read
+in the cycle of an output frame start returns the previous count with the previous record.
+Without ``CADENCE_EN``, ``CADENCE_CTRL`` reads 0 and descriptors carry 0 in its fields.
 
 Mode policy
 ~~~~~~~~~~~
@@ -741,8 +749,11 @@ Errors
 No error stops the output, and every output frame keeps its size and order. Each error sets
 its bit in ``ERR_STATUS`` and ``IRQ_STATUS.ERROR``. The first error after ``ERR_STATUS`` was
 all zero is captured in ``ERR_FIRST`` and ``ERR_ADDR``; when several causes arise in one cycle
-the lowest cause number is captured. ``ERR_FIRST.valid`` clears when a write to
-``ERR_STATUS`` leaves it all zero.
+the lowest cause number is captured. ``ERR_FIRST.valid`` reads 1 exactly while ``ERR_STATUS``
+is not zero; when it clears, the other fields of ``ERR_FIRST`` and ``ERR_ADDR`` keep their
+values until the next capture. An error in the cycle in which a W1C clears the last set bit
+is captured as a new first error. For causes other than bus errors the ID and write fields
+are 0.
 
 .. list-table::
    :header-rows: 1
@@ -800,8 +811,8 @@ Requests that meet
      - Impossible, AXI4-Lite writes complete one at a time
    * - W1C of a bit and a new event for it in one cycle
      - The bit stays set
-   * - ``CNT_CLEAR`` and an increment in one cycle
-     - The counter reads 0
+   * - ``CNT_CLEAR`` and an increment
+     - The counter reads 0 after the clear
    * - AW and W channels
      - Accepted independently, in either order; the write takes effect when both have
        arrived, and a read between them sees the old value
@@ -837,13 +848,20 @@ sum of |L − L\ :sub:`prev`| over those pixels, and it is static when the SAD i
 ``STATIC_THRESH``. Without a valid previous plane every block SAD is 0 and no block is
 static. The frame SAD is the sum of the block SADs.
 
-The histogram counts plane pixels by L >> 4. With a valid previous plane, D is the sum over
+The histogram counts plane pixels by L >> 4. The previous frame's histogram is read back from
+its frame record (bytes 64 to 127) through ID 5 before its plane, and its plane is read in
+whole 64-byte lines up to the row pitch. With a valid previous plane, D is the sum over
 the 16 bins of |h − h\ :sub:`prev`|, and the frame is a scene cut when
 256 × D > ``SCENE_THRESH`` × N, with N the plane's pixel count. It is a repeat when
 16 × frame SAD ≤ repeat threshold × N. Without a valid previous plane D is 0 and neither
 flag is set. A bad frame's record has the bad flag and its statistics as computed, but sets
 neither the scene-cut nor the repeat flag, and the next frame treats it as having no valid
 previous plane.
+
+The frame record is written last, after every other write of the frame has been answered,
+so its bad flag covers read errors and every earlier write error. An error on the record's
+own write marks the frame bad for the scheduler and in ``FRAME_STAT``, but cannot reach the
+record. The repeat flag is computed whether or not cadence detection is enabled.
 
 Motion estimation and vector post-processing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
