@@ -198,7 +198,8 @@ Access types are RO (read only), RW, W1C (write one to clear) and WO (write only
      -
      - 0
      - [2:0] queue level, [3] started, [6:4] free slots, [15:8] unretired descriptors,
-       [16] ingest busy, [17] estimation busy, [18] interpolation busy
+       [16] ingest offered or running, [17] estimation offered or running, [18] output
+       frames started and not yet done
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
@@ -535,8 +536,8 @@ Workspace
 The workspace is a DRAM area of five slots at ``WS_BASE``. Slot *k* starts at
 ``WS_BASE + k × 0x280000``. The scheduler gives each frame a slot from a free list when it
 takes the descriptor, lowest free slot number first, and frees the slot when the frame has
-retired, the next frame's ingest has read its luma plane, and the estimation of the pair
-that starts with it has finished or will not run. The layout inside a slot does not depend
+retired, the next frame's ingest is done, and the estimation of the pair that starts with it
+has finished or will not run. Slots are freed in posting order. The layout inside a slot does not depend
 on the frame size.
 
 .. list-table::
@@ -665,7 +666,8 @@ the output frame counter increments and the record below is written.
 
 The first output frame takes *a* = 0 and *t* = *p*\ :sub:`0`, and shows frame 0 alone.
 
-Every later output frame takes *t'* = *t* + ``OUT_PERIOD`` and then:
+Every later output frame takes *t'* = *t* + ``OUT_PERIOD``, with the period committed at its
+own start, and then:
 
 1. If *ingested(a* + 1\ *)* and *t'* ≥ *p*\ :sub:`a+1`, it advances: *a* becomes *a* + 1.
    It advances at most once per output frame, so no frame is ever skipped.
@@ -702,10 +704,10 @@ Output frame record
      - The timeline was held (rule 4, and the first frame)
    * - 2
      - NO_FIELD
-     - Zero vectors are used: no field set for the pair, the pair is bad, or LONE
+     - Zero vectors are used: LONE, no field set for the pair, or BAD
    * - 3
      - BAD
-     - A frame of the pair, or its estimation, had an error
+     - A is bad, or for a pair B is bad or its estimation had an error
    * - 4
      - SIZE_BOUNDARY
      - Rule 3 applied
@@ -720,6 +722,8 @@ Output frame record
      - *pair_ready(a)* after step 1
 
 For a LONE frame ``OUT_SEQ`` gives A's sequence number in both halves and ``OUT_PHASE`` is 0.
+The first output frame has ADVANCE clear and reports NEXT_INGESTED and PAIR_READY for frames 0
+and 1 as they were at its start.
 ``OUT_SIZE`` is A's size. ``IRQ_STATUS.OUT_FRAME`` is set at every start.
 
 Stages and slots
