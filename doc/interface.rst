@@ -881,19 +881,28 @@ The planner builds one vector, mode and side per output block from the pair's fi
 α below 2\ :sup:`15` it uses the forward field, otherwise the backward field with every vector
 negated. A field is sampled on its own frame's block grid, so the planner first projects it
 onto the output grid: the block at (bx, by) with vector v lands on the output block that
-contains (16bx + 8 + round(α·v\ :sub:`x`), 16by + 8 + round(α·v\ :sub:`y`)) for the forward
-field, with 1 − α for the backward field. Where several blocks land on one output block the
-highest confidence wins, then the smaller |v|, then raster order. An output block that no
-block lands on takes the vector of the block at its own position. The displacements are then
+contains (16bx + 8 + r(α, v\ :sub:`x`), 16by + 8 + r(α, v\ :sub:`y`)) for the forward field,
+with 2\ :sup:`16` − α for the backward field, where r(α, v) = (α·v + 2\ :sup:`15`) >> 16 with an
+arithmetic shift. Where several blocks land on one output block the highest confidence wins,
+then the smaller |v\ :sub:`x`| + |v\ :sub:`y`|, then the block that comes first in raster
+order. An output block that no block lands on takes the vector of the block at its own
+position. The displacements are then
 
    d\ :sub:`A` = −((v · α + 2048) >> 12), d\ :sub:`B` = (v · (2\ :sup:`16` − α) + 2048) >> 12
 
 in 1/16 pixel, each component separately, with arithmetic shifts. Output pixel (x, y) takes
 side A at (16x + d\ :sub:`A,x`, 16y + d\ :sub:`A,y`) / 16 and side B likewise.
 
-To bound tile traffic, the planner counts for every block row and side the tile rows it adds
-to each 64-pixel tile column. Past 2 × 17 × ceil(width/64) tiles per side in one block row, a
-block takes its left neighbour's vector. Pairs with no field set, bad pairs and mode policy 6
+To bound tile traffic, the planner charges every block of an output block row for the tiles
+it adds, per side, from the vectors alone. For each 64-pixel tile column *c* it keeps the range
+of frame rows [lo\ :sub:`c`, hi\ :sub:`c`] already charged in this block row, empty at the
+start of the row. A block needs, on one side, the rows from its first line's top tap row to
+its last line's bottom tap row (the bottom tap row counts only with a non-zero vertical
+fraction) and the tile columns that its tap columns fall in, all clamped to the frame. Its
+charge is the growth of the range of every tile column it needs, with an empty range growing
+by its whole row count. A block whose charge on either side would take that side's total for
+the row past 2 × 17 × ceil(width/64) takes the vector of its left neighbour instead, and, if
+that is also over, the zero vector, which is always accepted. Pairs with no field set, bad pairs and mode policy 6
 use zero vectors throughout, which needs exactly the co-located rows.
 
 Mode choice
@@ -904,8 +913,9 @@ the motion-compensated average; below it, soft switching; an unreliable block th
 median. A covered block takes side A only and an uncovered block side B only, with the
 motion-compensated pixel of that side. A mode other than the average needs the co-located
 pixels, which are in the cached rows only while both vertical displacements are within
-±32 (two rows); outside that bound the block uses the average. Without a field set every
-block uses the average with zero vectors.
+±32 (two rows); outside that bound the block uses the average. Policies 1 to 5 force the
+mode of every block and ignore the classes. Without a field set, and for a bad pair, every
+block uses the average with zero vectors under every policy from 0 to 6.
 
 Tile cache
 ~~~~~~~~~~

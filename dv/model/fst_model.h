@@ -1,0 +1,194 @@
+/* Forestay-FRC transaction-level reference model */
+#ifndef FST_MODEL_H
+#define FST_MODEL_H
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/*
+ * One model instance per process. Every call below takes only int, unsigned int,
+ * pointers to them and fixed-size arrays, so the SystemVerilog imports in
+ * fst_model_dpi.svh bind to these functions directly.
+ *
+ * Pixels, in and out, are 30-bit words: R in bits 29:20, G in 19:10, B in 9:0.
+ * Addresses are AXI byte addresses. Frames are counted from 0 in posting order
+ * after reset (the index), sequence numbers are the 16-bit values the block gives.
+ */
+
+/* Result codes */
+#define FST_OK 0
+#define FST_MISMATCH 1
+#define FST_UNKNOWN 2
+#define FST_INCONSISTENT 3
+
+/* AXI responses */
+#define FST_RESP_OKAY 0
+#define FST_RESP_SLVERR 2
+
+/* Observed queue level not known */
+#define FST_LEVEL_UNKNOWN (-1)
+
+/* Setup and reset */
+
+/* Build options of the design under test, then a reset. Also clears the memory errors
+ * and strict timing. */
+void fst_model_init(int cadence_en, int bidir_en, int cmf_en, int max_width, int max_height);
+
+/* Hardware reset: registers, queue, timeline, frames and error records. The memory image
+ * and persistent read errors are kept, like the memory model. */
+void fst_model_reset(void);
+
+/* Text of the last FST_MISMATCH or FST_INCONSISTENT result, empty if none. */
+const char *fst_model_last_error(void);
+
+/* Memory image */
+
+/* Mirror of every write the testbench makes into the memory model. The model snapshots a
+ * frame's pixels from this image when the post is accepted, so a buffer may be rewritten
+ * once its descriptor has retired. */
+void fst_model_mem_write_word(unsigned int addr, unsigned int data);
+void fst_model_mem_write_line(unsigned int addr, const unsigned int *line16);
+unsigned int fst_model_mem_read_word(unsigned int addr);
+
+/* Registers */
+
+/* One AXI4-Lite write as the block completes it. Returns the expected BRESP.
+ * observed_resp is the BRESP the design gave. It is used only for a post when the queue
+ * level is unknown (see fst_model_queue_level): then an otherwise valid post follows the
+ * observed response, SLVERR being taken as QUEUE_FULL. Pass -1 if not known, and such a
+ * post is then taken as accepted. */
+int fst_model_reg_write(unsigned int addr, unsigned int data, unsigned int strb,
+                        int observed_resp);
+
+/* One AXI4-Lite read. Returns the expected RRESP, and in *data the expected value and in
+ * *mask the bits that the model predicts exactly. Timing-dependent registers and bits
+ * (STATUS, counters, RETIRE_COUNT, OUT_COUNT and OUT_*, interrupt and error bits set by
+ * the scheduler, ingest or bus errors before fst_model_settle) have mask bits clear. The
+ * output frame record is checked through fst_model_out_start instead. RD_BYTES_INGEST,
+ * RD_BYTES_PREV and WR_BYTES are predicted after fst_model_settle, as long as no CNT_CLEAR
+ * was written while frames were being ingested (no estimator writes exist yet). */
+int fst_model_reg_read(unsigned int addr, unsigned int *data, unsigned int *mask);
+
+/* Queue level seen by the next post, as observed by the testbench (0 to 4), or
+ * FST_LEVEL_UNKNOWN. After reset the level is 0 and known. While CTRL.ENABLE is 0 the
+ * scheduler takes nothing, so a known level stays exact and every accepted post raises it
+ * by one. While CTRL.ENABLE is 1 a level given here holds for the next post only, and the
+ * level is unknown otherwise. Writing CTRL.ENABLE from 1 to 0 leaves it unknown until this
+ * call gives it. */
+void fst_model_queue_level(int level);
+
+/* Declares that the block is quiet: every accepted frame has been taken and ingested and
+ * every pending event has happened. Interrupt and error bits that the model knows will be
+ * set then become predicted. For ERR_FIRST, bus errors count in the order they were
+ * reported. A PTS error happens when the scheduler takes its frame, so a bus error reported
+ * after its post leaves ERR_FIRST open, as does a W1C that may have raced a pending event. */
+void fst_model_settle(void);
+
+/* Expected o_irq from predicted bits: 0, 1, or FST_UNKNOWN. */
+int fst_model_irq(void);
+
+/* Frames */
+
+/* Number of accepted posts since reset. */
+int fst_model_frame_count(void);
+
+/* Used timestamp p of frame index (33 bits, returned as upper bit in *hi). */
+int fst_model_frame_pts(int index, unsigned int *lo, unsigned int *hi);
+
+/* Sequence number of frame index, or -1. */
+int fst_model_frame_seq(int index);
+
+/* Read errors seen by the memory model. addr is the address of the failing 32-byte beat.
+ * id 4: the beat of the ingested frame reads as zero and the frame is bad.
+ * id 5: the beat of the previous luma plane reads as zero and the ingested frame is bad.
+ * id 0 to 3: a persistent error zeroes the 16 pixels of that 64-byte read in every output
+ * frame; a one-time error makes the pixels that use it undefined in output frame
+ * out_number (-1 for the newest started).
+ * id 7: the estimation of the pair being estimated is bad.
+ * persistent: the memory model fails this address on every read. */
+void fst_model_read_error(int id, unsigned int addr, int persistent, int out_number);
+
+/* Write error (BRESP not OKAY) on a workspace write at addr. A luma-plane, statistics or
+ * frame-record write makes its frame bad. */
+void fst_model_write_error(unsigned int addr);
+
+/* Checks one 64-byte write of the block against the model. The workspace slot and region
+ * come from the address. Decimator writes are given to the oldest frame whose ingest is
+ * not done, and its ingest is done once both lines of its frame record were written.
+ * expect16 receives the expected line (may be NULL). Returns FST_OK, FST_MISMATCH or
+ * FST_UNKNOWN (a write the model does not attribute, such as a field write). */
+int fst_model_check_write(unsigned int addr, const unsigned int *line16, unsigned int *expect16);
+
+/* Expected 64-byte line at offset inside the slot of frame index, for a luma-plane,
+ * statistics, static-map or frame-record line. Returns FST_OK or FST_UNKNOWN. */
+int fst_model_expected_line(int index, unsigned int offset, unsigned int *line16);
+
+/* Slot that frame index was seen writing, or -1. */
+int fst_model_frame_slot(int index);
+
+/* Frame record flags and frame SAD of frame index, from its decimation as far as the model
+ * knows it. Returns FST_OK or FST_UNKNOWN. */
+int fst_model_frame_stat(int index, unsigned int *flags, unsigned int *frame_sad);
+
+/* Output frames */
+
+/* Strict timing: no frame may be late. The model decides ingested(i) as "frame i was
+ * posted" and pair_ready(a) as ingested(a + 1) with equal sizes, and the observed flags
+ * must match. Otherwise the model replays ADVANCE, NEXT_INGESTED and PAIR_READY. */
+void fst_model_strict_timing(int on);
+
+/* One output frame start. obs_flags is the observed OUT_FLAGS of this frame. The output
+ * settings (OUT_PERIOD, MODE_CTRL, FALLBACK_CTRL, POWER_CTRL) are committed from the
+ * model's register copy at this call, so the testbench calls it before any later write to
+ * them. Returns the expected record: sequence numbers, phase, flags and size (width in
+ * 11:0, height in 27:16). Returns FST_OK, or FST_INCONSISTENT when the observed flags
+ * cannot be true (then the record follows the model's own choice where it can). Once any
+ * decimator write has been checked since reset, a frame counts as ingested only after both
+ * lines of its frame record went through fst_model_check_write. In strict timing a
+ * difference in ADVANCE, NEXT_INGESTED or PAIR_READY returns FST_MISMATCH. */
+int fst_model_out_start(unsigned int obs_flags, unsigned int *seq_a, unsigned int *seq_b,
+                        unsigned int *phase, unsigned int *flags, unsigned int *size);
+
+/* Output frames started since reset. */
+unsigned int fst_model_out_count(void);
+
+/* Index of the current frame A (-1 before the first output frame). */
+int fst_model_out_a_index(void);
+
+/* Largest RETIRE_COUNT allowed so far: frames before the current A. */
+unsigned int fst_model_retire_max(void);
+
+/* Expected pixel (x, y) of output frame number (0 for the first since reset). Returns the
+ * 30-bit pixel, or -1 when undefined (one-time tile error) or not known (frame too old or
+ * not started). The last 16 output frames are kept. */
+int fst_model_out_pixel(unsigned int number, int x, int y);
+
+/* Pixel library, per 30-bit pixel, for the interpolation units */
+
+/* Luma Y = (77 R + 150 G + 29 B + 128) >> 8 of a 30-bit pixel. */
+unsigned int fst_model_luma10(unsigned int pix);
+
+/* Side value at (X, Y) in 1/16 pixel of a width x height frame held as 30-bit words
+ * (C only, not imported). */
+unsigned int fst_model_bilinear(const unsigned int *frame, int width, int height, int sx,
+                                int sy);
+
+/* Mode value (1 to 5, or 8 for side A only, 9 for side B only) from a, b and the
+ * co-located a0, b0 at weight w (0 to 256). */
+unsigned int fst_model_mode_pixel(int mode, unsigned int a, unsigned int b, unsigned int a0,
+                                  unsigned int b0, int w);
+
+/* Overlap blend of own, horizontal and vertical neighbour values, weights in eighths. */
+unsigned int fst_model_overlap(unsigned int own, unsigned int horiz, int nh, unsigned int vert,
+                               int nv);
+
+/* Displacements in 1/16 pixel of vector component v (pixels) at phase alpha. */
+int fst_model_disp_a(int v, unsigned int alpha);
+int fst_model_disp_b(int v, unsigned int alpha);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
