@@ -1,6 +1,7 @@
 // Forestay-FRC top level
 module fst_frc_top
   import fst_pkg::*;
+  import fst_plan_pkg::*;
 #(
     parameter bit CADENCE_EN = 1'b1,
     parameter bit BIDIR_EN = 1'b1,
@@ -72,5 +73,331 @@ module fst_frc_top
     output logic [            0:0] o_vid_tuser,
     output logic                   o_vid_tlast
 );
+
+  // Register block and scheduler
+  logic enable;
+  logic [AXI_ADDR_W-1:0] ws_base;
+  fst_out_cfg_t ocfg;
+  logic desc_valid;
+  fst_desc_t desc;
+  logic desc_pop;
+
+  logic ing_valid;
+  logic ing_ready;
+  fst_ing_ctx_t ing_ctx;
+  logic ing_done;
+  fst_ing_res_t ing_res;
+
+  logic est_valid;
+  logic est_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only pair_bad is used until the motion estimator takes the context
+  fst_est_ctx_t est_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic est_done_r;
+  fst_est_res_t est_res_r;
+
+  logic ofr_valid;
+  logic ofr_ready;
+  fst_ofr_ctx_t ofr_ctx;
+  logic ofr_done;
+  logic ofr_start;
+  logic retire;
+  logic pts_err;
+  logic discont;
+  logic started;
+  logic [2:0] free_slots;
+  logic [2:0] busy;
+
+  // Memory clients
+  logic [NUM_RD_CLIENTS-1:0] rd_req_valid;
+  logic [NUM_RD_CLIENTS-1:0] rd_req_ready;
+  fst_rd_req_t [NUM_RD_CLIENTS-1:0] rd_req;
+  logic [NUM_RD_CLIENTS-1:0] rd_resp_valid;
+  fst_rd_resp_t [NUM_RD_CLIENTS-1:0] rd_resp;
+  logic [NUM_WR_CLIENTS-1:0] wr_req_valid;
+  logic [NUM_WR_CLIENTS-1:0] wr_req_ready;
+  fst_wr_req_t [NUM_WR_CLIENTS-1:0] wr_req;
+  logic [NUM_WR_CLIENTS-1:0] wr_done_valid;
+  logic [NUM_WR_CLIENTS-1:0] wr_done_err;
+  logic bus_err_valid;
+  fst_bus_err_t bus_err;
+  logic [NUM_RD_CLIENTS-1:0] rd_beat;
+  logic wr_beat;
+  logic tile_priority;
+
+  // Interpolation path
+  logic tap_valid;
+  logic tap_ready;
+  fst_tap_beat_t tap;
+  logic beat_valid;
+  logic beat_ready;
+  fst_out_beat_t beat;
+  logic interp_en;
+
+  fst_regs #(
+      .CADENCE_EN(CADENCE_EN),
+      .BIDIR_EN  (BIDIR_EN),
+      .CMF_EN    (CMF_EN),
+      .MAX_WIDTH (MAX_WIDTH),
+      .MAX_HEIGHT(MAX_HEIGHT)
+  ) u_regs (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_csr_awvalid  (i_csr_awvalid),
+      .o_csr_awready  (o_csr_awready),
+      .i_csr_awaddr   (i_csr_awaddr),
+      .i_csr_awprot   (i_csr_awprot),
+      .i_csr_wvalid   (i_csr_wvalid),
+      .o_csr_wready   (o_csr_wready),
+      .i_csr_wdata    (i_csr_wdata),
+      .i_csr_wstrb    (i_csr_wstrb),
+      .o_csr_bvalid   (o_csr_bvalid),
+      .i_csr_bready   (i_csr_bready),
+      .o_csr_bresp    (o_csr_bresp),
+      .i_csr_arvalid  (i_csr_arvalid),
+      .o_csr_arready  (o_csr_arready),
+      .i_csr_araddr   (i_csr_araddr),
+      .i_csr_arprot   (i_csr_arprot),
+      .o_csr_rvalid   (o_csr_rvalid),
+      .i_csr_rready   (i_csr_rready),
+      .o_csr_rdata    (o_csr_rdata),
+      .o_csr_rresp    (o_csr_rresp),
+      .o_irq          (o_irq),
+      .o_enable       (enable),
+      .o_ws_base      (ws_base),
+      .o_ocfg         (ocfg),
+      .o_desc_valid   (desc_valid),
+      .o_desc         (desc),
+      .i_desc_pop     (desc_pop),
+      .i_ofr_start    (ofr_start),
+      .i_ofr_ctx      (ofr_ctx),
+      .i_retire       (retire),
+      .i_pts_err      (pts_err),
+      .i_discont      (discont),
+      .i_ing_done     (ing_done),
+      .i_ing_res      (ing_res),
+      .i_started      (started),
+      .i_free_slots   (free_slots),
+      .i_busy         (busy),
+      .i_bus_err_valid(bus_err_valid),
+      .i_bus_err      (bus_err),
+      .i_rd_beat      (rd_beat),
+      .i_wr_beat      (wr_beat),
+      .i_sad_en       (1'b0),
+      .i_interp_en    (interp_en)
+  );
+
+  fst_sched u_sched (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_enable    (enable),
+      .i_ws_base   (ws_base),
+      .i_ocfg      (ocfg),
+      .i_desc_valid(desc_valid),
+      .i_desc      (desc),
+      .o_desc_pop  (desc_pop),
+      .o_ing_valid (ing_valid),
+      .i_ing_ready (ing_ready),
+      .o_ing_ctx   (ing_ctx),
+      .i_ing_done  (ing_done),
+      .i_ing_res   (ing_res),
+      .o_est_valid (est_valid),
+      .i_est_ready (est_ready),
+      .o_est_ctx   (est_ctx),
+      .i_est_done  (est_done_r),
+      .i_est_res   (est_res_r),
+      .o_ofr_valid (ofr_valid),
+      .i_ofr_ready (ofr_ready),
+      .o_ofr_ctx   (ofr_ctx),
+      .i_ofr_done  (ofr_done),
+      .o_ofr_start (ofr_start),
+      .o_retire    (retire),
+      .o_pts_err   (pts_err),
+      .o_discont   (discont),
+      .o_started   (started),
+      .o_free_slots(free_slots),
+      .o_busy      (busy)
+  );
+
+  // Estimation stage: the motion estimator is not built yet, so every pair completes in the
+  // cycle after it starts, without a field set.
+  assign est_ready = 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      est_done_r <= 1'b0;
+      est_res_r  <= '0;
+    end else begin
+      est_done_r            <= est_valid;
+      est_res_r.bad         <= est_ctx.pair_bad;
+      est_res_r.field_valid <= 1'b0;
+    end
+  end
+
+  // Ingest
+  fst_decim #(
+      .MAX_WIDTH (MAX_WIDTH),
+      .MAX_HEIGHT(MAX_HEIGHT)
+  ) u_decim (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_test_mode      (i_test_mode),
+      .i_gate_en        (ocfg.gate_en),
+      .i_ing_valid      (ing_valid),
+      .o_ing_ready      (ing_ready),
+      .i_ing_ctx        (ing_ctx),
+      .o_ing_done       (ing_done),
+      .o_ing_res        (ing_res),
+      .o_new_req_valid  (rd_req_valid[RD_INGEST]),
+      .i_new_req_ready  (rd_req_ready[RD_INGEST]),
+      .o_new_req        (rd_req[RD_INGEST]),
+      .i_new_resp_valid (rd_resp_valid[RD_INGEST]),
+      .i_new_resp       (rd_resp[RD_INGEST]),
+      .o_prev_req_valid (rd_req_valid[RD_PREV]),
+      .i_prev_req_ready (rd_req_ready[RD_PREV]),
+      .o_prev_req       (rd_req[RD_PREV]),
+      .i_prev_resp_valid(rd_resp_valid[RD_PREV]),
+      .i_prev_resp      (rd_resp[RD_PREV]),
+      .o_wr_req_valid   (wr_req_valid[WR_DECIM]),
+      .i_wr_req_ready   (wr_req_ready[WR_DECIM]),
+      .o_wr_req         (wr_req[WR_DECIM]),
+      .i_wr_done_valid  (wr_done_valid[WR_DECIM]),
+      .i_wr_done_err    (wr_done_err[WR_DECIM])
+  );
+
+  // Clients not built yet: search window, estimator field reads, post-processor writes
+  assign rd_req_valid[RD_SWIN] = 1'b0;
+  assign rd_req[RD_SWIN] = '0;
+  assign rd_req_valid[RD_FIELD_ME] = 1'b0;
+  assign rd_req[RD_FIELD_ME] = '0;
+  assign wr_req_valid[WR_VPP] = 1'b0;
+  assign wr_req[WR_VPP] = '0;
+
+  // Planner and tile cache
+  logic rec_valid;
+  logic rec_ready;
+  fst_plan_rec_t rec;
+
+  fst_plan u_plan (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_ofr_valid     (ofr_valid),
+      .o_ofr_ready     (ofr_ready),
+      .i_ofr_ctx       (ofr_ctx),
+      .o_fld_req_valid (rd_req_valid[RD_FIELD_PLAN]),
+      .i_fld_req_ready (rd_req_ready[RD_FIELD_PLAN]),
+      .o_fld_req       (rd_req[RD_FIELD_PLAN]),
+      .i_fld_resp_valid(rd_resp_valid[RD_FIELD_PLAN]),
+      .i_fld_resp      (rd_resp[RD_FIELD_PLAN]),
+      .o_rec_valid     (rec_valid),
+      .i_rec_ready     (rec_ready),
+      .o_rec           (rec)
+  );
+
+  fst_tcache #(
+      .MAX_WIDTH(MAX_WIDTH)
+  ) u_tcache (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_test_mode    (i_test_mode),
+      .i_gate_en      (ocfg.gate_en),
+      .i_rec_valid    (rec_valid),
+      .o_rec_ready    (rec_ready),
+      .i_rec          (rec),
+      .o_rd_req_valid (rd_req_valid[RD_TILE]),
+      .i_rd_req_ready (rd_req_ready[RD_TILE]),
+      .o_rd_req       (rd_req[RD_TILE]),
+      .i_rd_resp_valid(rd_resp_valid[RD_TILE]),
+      .i_rd_resp      (rd_resp[RD_TILE]),
+      .o_tap_valid    (tap_valid),
+      .i_tap_ready    (tap_ready),
+      .o_tap          (tap),
+      .o_ofr_done     (ofr_done),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // Read by the power manager once it is built
+      .o_busy         ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  fst_interp #(
+      .CMF_EN(CMF_EN)
+  ) u_interp (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_test_mode (i_test_mode),
+      .i_gate_en   (ocfg.gate_en),
+      .i_tap_valid (tap_valid),
+      .o_tap_ready (tap_ready),
+      .i_tap       (tap),
+      .o_beat_valid(beat_valid),
+      .i_beat_ready(beat_ready),
+      .o_beat      (beat),
+      .o_dp_en     (interp_en)
+  );
+
+  fst_out u_out (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_beat_valid(beat_valid),
+      .o_beat_ready(beat_ready),
+      .i_beat      (beat),
+      .o_vid_tvalid(o_vid_tvalid),
+      .i_vid_tready(i_vid_tready),
+      .o_vid_tdata (o_vid_tdata),
+      .o_vid_tuser (o_vid_tuser),
+      .o_vid_tlast (o_vid_tlast),
+      .o_below_half(tile_priority)
+  );
+
+  // Memory
+  fst_axi_master u_axi (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_tile_priority(tile_priority),
+      .i_rd_req_valid (rd_req_valid),
+      .o_rd_req_ready (rd_req_ready),
+      .i_rd_req       (rd_req),
+      .o_rd_resp_valid(rd_resp_valid),
+      .o_rd_resp      (rd_resp),
+      .i_wr_req_valid (wr_req_valid),
+      .o_wr_req_ready (wr_req_ready),
+      .i_wr_req       (wr_req),
+      .o_wr_done_valid(wr_done_valid),
+      .o_wr_done_err  (wr_done_err),
+      .o_bus_err_valid(bus_err_valid),
+      .o_bus_err      (bus_err),
+      .o_rd_beat      (rd_beat),
+      .o_wr_beat      (wr_beat),
+      .o_mem_arvalid  (o_mem_arvalid),
+      .i_mem_arready  (i_mem_arready),
+      .o_mem_arid     (o_mem_arid),
+      .o_mem_araddr   (o_mem_araddr),
+      .o_mem_arlen    (o_mem_arlen),
+      .o_mem_arsize   (o_mem_arsize),
+      .o_mem_arburst  (o_mem_arburst),
+      .i_mem_rvalid   (i_mem_rvalid),
+      .o_mem_rready   (o_mem_rready),
+      .i_mem_rid      (i_mem_rid),
+      .i_mem_rdata    (i_mem_rdata),
+      .i_mem_rresp    (i_mem_rresp),
+      .i_mem_rlast    (i_mem_rlast),
+      .o_mem_awvalid  (o_mem_awvalid),
+      .i_mem_awready  (i_mem_awready),
+      .o_mem_awid     (o_mem_awid),
+      .o_mem_awaddr   (o_mem_awaddr),
+      .o_mem_awlen    (o_mem_awlen),
+      .o_mem_awsize   (o_mem_awsize),
+      .o_mem_awburst  (o_mem_awburst),
+      .o_mem_wvalid   (o_mem_wvalid),
+      .i_mem_wready   (i_mem_wready),
+      .o_mem_wdata    (o_mem_wdata),
+      .o_mem_wstrb    (o_mem_wstrb),
+      .o_mem_wlast    (o_mem_wlast),
+      .i_mem_bvalid   (i_mem_bvalid),
+      .o_mem_bready   (o_mem_bready),
+      .i_mem_bid      (i_mem_bid),
+      .i_mem_bresp    (i_mem_bresp)
+  );
 
 endmodule

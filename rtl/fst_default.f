@@ -1,0 +1,1 @@
+-f rtl/fst_core.f
