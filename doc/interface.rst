@@ -879,7 +879,7 @@ Projection planning
 
 The planner builds one vector, mode and side per output block from the pair's fields. For
 α below 2\ :sup:`15` it uses the forward field, otherwise the backward field with every vector
-negated. A field is sampled on its own frame's block grid, so the planner first projects it
+negated. Without ``BIDIR_EN`` it uses the forward field at every phase. A field is sampled on its own frame's block grid, so the planner first projects it
 onto the output grid: the block at (bx, by) with vector v lands on the output block that
 contains (16bx + 8 + r(α, v\ :sub:`x`), 16by + 8 + r(α, v\ :sub:`y`)) for the forward field,
 with 2\ :sup:`16` − α for the backward field, where r(α, v) = (α·v + 2\ :sup:`15`) >> 16 with an
