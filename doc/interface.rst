@@ -196,7 +196,7 @@ Access types are RO (read only), RW, W1C (write one to clear) and WO (write only
      - ``STATUS``
      - RO
      -
-     - 0
+     - 0x50
      - [2:0] queue level, [3] started, [6:4] free slots, [15:8] unretired descriptors,
        [16] ingest offered or running, [17] estimation offered or running, [18] output
        frames started and not yet done
@@ -773,7 +773,7 @@ are 0.
      - 0
    * - SLVERR or DECERR on a tile read
      - The tile's pixels read as zero, see `Tile cache`_
-     - read address
+     - address of the 64-byte read
    * - SLVERR or DECERR on an ingest or previous-luma read, or on a luma-plane,
        statistics or frame-record write
      - The beat's data is taken as zero and the frame is marked bad
