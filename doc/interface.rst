@@ -877,33 +877,46 @@ yet. Until they are, no pair has a field set.
 Projection planning
 ~~~~~~~~~~~~~~~~~~~
 
-The planner builds one vector, mode and side per output block from the pair's fields. For
-α below 2\ :sup:`15` it uses the forward field, otherwise the backward field with every vector
-negated. Without ``BIDIR_EN`` it uses the forward field at every phase. A field is sampled on its own frame's block grid, so the planner first projects it
-onto the output grid: the block at (bx, by) with vector v lands on the output block that
-contains (16bx + 8 + r(α, v\ :sub:`x`), 16by + 8 + r(α, v\ :sub:`y`)) for the forward field,
-with 2\ :sup:`16` − α for the backward field, where r(α, v) = (α·v + 2\ :sup:`15`) >> 16 with an
-arithmetic shift. Where several blocks land on one output block the highest confidence wins,
-then the smaller |v\ :sub:`x`| + |v\ :sub:`y`|, then the block that comes first in raster
-order. An output block that no block lands on takes the vector of the block at its own
-position. The displacements are then
+The planner builds one vector, mode and side per output block from the pair's fields. A
+field is sampled on its own frame's block grid, so the planner first projects it onto the
+output grid. For α below 2\ :sup:`15` it uses the forward field: the block at (bx, by) with
+vector v lands on the output block that contains the point
+(16bx + 8 + r(α, v\ :sub:`x`), 16by + 8 + r(α, v\ :sub:`y`)), and the output block takes v.
+Otherwise it uses the backward field: the block with stored vector w, which points from B
+toward A, lands at (16bx + 8 + r(2\ :sup:`16` − α, w\ :sub:`x`), 16by + 8 +
+r(2\ :sup:`16` − α, w\ :sub:`y`)), and the output block takes v = −w. Without ``BIDIR_EN``
+the forward field is used at every phase and every class is normal. Here
+r(α, v) = (α·v + 2\ :sup:`15`) >> 16 with an arithmetic shift. The landing point is placed on
+the 16-pixel block grid, so a point inside the partial last block row counts for that row,
+and a point outside the grid lands nowhere.
+
+Where several blocks land on one output block the highest confidence wins, then the smaller
+|v\ :sub:`x`| + |v\ :sub:`y`|, then the block that comes first in raster order. An output block
+that no block lands on takes the vector of the block at its own position. The class and
+confidence that choose the mode come with the vector: the winning block's, or for a hole the
+block's at the output block's own position. The displacements are then
 
    d\ :sub:`A` = −((v · α + 2048) >> 12), d\ :sub:`B` = (v · (2\ :sup:`16` − α) + 2048) >> 12
 
 in 1/16 pixel, each component separately, with arithmetic shifts. Output pixel (x, y) takes
 side A at (16x + d\ :sub:`A,x`, 16y + d\ :sub:`A,y`) / 16 and side B likewise.
 
-To bound tile traffic, the planner charges every block of an output block row for the tiles
-it adds, per side, from the vectors alone. For each 64-pixel tile column *c* it keeps the range
-of frame rows [lo\ :sub:`c`, hi\ :sub:`c`] already charged in this block row, empty at the
-start of the row. A block needs, on one side, the rows from its first line's top tap row to
-its last line's bottom tap row (the bottom tap row counts only with a non-zero vertical
-fraction) and the tile columns that its tap columns fall in, all clamped to the frame. Its
-charge is the growth of the range of every tile column it needs, with an empty range growing
-by its whole row count. A block whose charge on either side would take that side's total for
-the row past 2 × 17 × ceil(width/64) takes the vector of its left neighbour instead, and, if
-that is also over, the zero vector, which is always accepted. Pairs with no field set, bad pairs and mode policy 6
-use zero vectors throughout, which needs exactly the co-located rows.
+To bound tile traffic, the planner charges every block of an output block row, in raster
+order, for the tiles it adds on each side, from the vectors alone. For each 64-pixel tile
+column *c* it keeps the range of frame rows [lo\ :sub:`c`, hi\ :sub:`c`] already charged in
+this block row, empty at the start of the row. A block needs, on one side, the rows from its
+first line's top tap row to its last line's bottom tap row, and the tile columns from its
+first pixel's left tap column to its last pixel's right tap column. The bottom row counts
+only with a non-zero vertical fraction and the right column only with a non-zero horizontal
+fraction. The first and last row and column are clamped to the frame separately. Its charge
+is the growth of the range of every tile column it needs, with an empty range growing by its
+whole row count. A vector whose charge on either side would take that side's total for the
+row past (strictly above) 2 × 17 × ceil(width/64) is rejected and charges nothing. A rejected
+block takes its left neighbour's final vector instead, and, if that is rejected too or the
+block is the first of its row, the zero vector. A zero vector is always accepted and charged,
+even past the cap. A substitution changes only the vector; the class and confidence stay the
+block's own. Pairs with no field set, bad pairs and mode policy 6 use zero vectors
+throughout, which needs exactly the co-located rows.
 
 Mode choice
 ~~~~~~~~~~~
@@ -913,7 +926,7 @@ the motion-compensated average; below it, soft switching; an unreliable block th
 median. A covered block takes side A only and an uncovered block side B only, with the
 motion-compensated pixel of that side. A mode other than the average needs the co-located
 pixels, which are in the cached rows only while both vertical displacements are within
-±32 (two rows); outside that bound the block uses the average. Policies 1 to 5 force the
+±32 (two rows) after any substitution; outside that bound the block uses the average. Policies 1 to 5 force the
 mode of every block and ignore the classes. Without a field set, and for a bad pair, every
 block uses the average with zero vectors under every policy from 0 to 6.
 

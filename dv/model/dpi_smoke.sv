@@ -18,6 +18,7 @@ module dpi_smoke;
     int unsigned line[16];
     int unsigned expect_line[16];
     int result;
+    int vx, vy, mode, side, substitute;
 
     fst_model_init(1, 1, 1, 3840, 2160);
     fst_model_reset();
@@ -50,6 +51,13 @@ module dpi_smoke;
           expect_line[4] == 32 * 32, "histogram line");
     check(fst_model_frame_stat(0, flags, sad) == FST_OK && flags == 0 && sad == 0, "frame stat");
 
+    // the frame record's two lines finish the ingest
+    for (int k = 0; k < 2; k++) begin
+      void'(fst_model_expected_line(0, 32'h0022_4000 + k * 64, line));
+      check(fst_model_check_write(32'h0022_4000 + k * 64, line, expect_line) == FST_OK,
+            "frame record line");
+    end
+
     fst_model_strict_timing(0);
     void'(fst_model_reg_write(32'h008, 1, 15, -1));
     result = fst_model_out_start(0, seq_a, seq_b, phase, flags, size);
@@ -67,6 +75,15 @@ module dpi_smoke;
     fst_model_queue_level(FST_LEVEL_UNKNOWN);
     fst_model_settle();
     check(fst_model_irq() == 0 && fst_model_irq() != FST_UNKNOWN, "interrupts disabled");
+
+    // planner on an empty field set: confidence 0 switches softly
+    fst_model_pair_field(0, 32'h0100_0000, 2);
+    check(fst_model_plan_memory(32'h0100_0000, 64, 64, 0, 0, 128, 1, 1) == FST_OK, "plan");
+    check(fst_model_plan_block(1, 1, vx, vy, mode, side, substitute) == FST_OK && vx == 0 &&
+          vy == 0 && mode == 5 && side == 0 && substitute == 0, "plan block");
+    check(fst_model_plan_row_charge(0, 1) == 16, "plan row charge");
+    check(fst_model_out_block(0, 0, 0, vx, vy, mode, side, substitute) == FST_UNKNOWN,
+          "LONE frame has no plan");
 
     check(fst_model_luma10(32'h3ff0_0000) == 308, "luma");
     check(fst_model_mode_pixel(1, 100, 300, 0, 0, 128) == 200, "mode pixel");

@@ -187,6 +187,51 @@ unsigned int fst_model_overlap(unsigned int own, unsigned int horiz, int nh, uns
 int fst_model_disp_a(int v, unsigned int alpha);
 int fst_model_disp_b(int v, unsigned int alpha);
 
+/* Projection planner */
+
+/* Block sides and tile-cap outcomes returned by the block queries */
+#define FST_SIDE_BOTH 0
+#define FST_SIDE_A 1
+#define FST_SIDE_B 2
+#define FST_SUBST_NONE 0
+#define FST_SUBST_LEFT 1
+#define FST_SUBST_ZERO 2
+
+/* Pair record of the pair that ends with frame index ([0] bad, [1] field valid) and the byte
+ * address of the workspace slot that holds its fields. An output frame that shows the pair
+ * with field valid and neither frame nor pair bad plans it from the field records in the
+ * memory image at its start (fst_model_out_start). A pair never given here has no field set. */
+void fst_model_pair_field(int index, unsigned int slot_base, unsigned int pair_flags);
+
+/* Plans one pair at phase alpha from its field records as they lie in DRAM, pitch_words
+ * 32-bit words apart (C only, not imported). backward may be NULL when bidir_en is 0.
+ * policy and threshold are the MODE_CTRL fields. The plan is kept for the queries below
+ * until the next plan call. Returns FST_OK, or FST_UNKNOWN for bad arguments. */
+int fst_model_plan_fields(const unsigned int *forward, const unsigned int *backward,
+                          int pitch_words, int width, int height, unsigned int alpha, int policy,
+                          int threshold, int bidir_en, int cmf_en);
+
+/* Same, with the records read from the memory image at slot_base + 0x228000 and 0x248000. */
+int fst_model_plan_memory(unsigned int slot_base, int width, int height, unsigned int alpha,
+                          int policy, int threshold, int bidir_en, int cmf_en);
+
+/* Output block (bx, by) of the last plan: final vector in pixels (A to B), mode as
+ * interpolated (1 to 5, after the +-2-row bound and CMF_EN), side and tile-cap outcome. */
+int fst_model_plan_block(int bx, int by, int *vx, int *vy, int *mode, int *side,
+                         int *substitute);
+
+/* Tile rows charged on side 0 (A) or 1 (B) in output block row by of the last plan, or -1. */
+int fst_model_plan_row_charge(int by, int side);
+
+/* Output pixel (x, y) of the last plan from frames A and B held as 30-bit words (C only). */
+unsigned int fst_model_plan_pixel(const unsigned int *frame_a, const unsigned int *frame_b, int x,
+                                  int y);
+
+/* Output block (bx, by) of output frame number, as fst_model_plan_block. A frame with zero
+ * vectors gives zero vectors and the average. FST_UNKNOWN for a LONE or repeat frame. */
+int fst_model_out_block(unsigned int number, int bx, int by, int *vx, int *vy, int *mode,
+                        int *side, int *substitute);
+
 #ifdef __cplusplus
 }
 #endif

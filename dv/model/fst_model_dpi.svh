@@ -76,4 +76,20 @@ import "DPI-C" function int unsigned fst_model_overlap(input int unsigned own,
 import "DPI-C" function int fst_model_disp_a(input int v, input int unsigned alpha);
 import "DPI-C" function int fst_model_disp_b(input int v, input int unsigned alpha);
 
+// Projection planner
+import "DPI-C" function void fst_model_pair_field(input int index, input int unsigned slot_base,
+                                                  input int unsigned pair_flags);
+import "DPI-C" function int fst_model_plan_memory(input int unsigned slot_base, input int width,
+                                                  input int height, input int unsigned alpha,
+                                                  input int policy, input int threshold,
+                                                  input int bidir_en, input int cmf_en);
+import "DPI-C" function int fst_model_plan_block(input int bx, input int by, output int vx,
+                                                 output int vy, output int mode, output int side,
+                                                 output int substitute);
+import "DPI-C" function int fst_model_plan_row_charge(input int by, input int side);
+import "DPI-C" function int fst_model_out_block(input int unsigned number, input int bx,
+                                                input int by, output int vx, output int vy,
+                                                output int mode, output int side,
+                                                output int substitute);
+
 `endif

@@ -120,11 +120,6 @@
 #define CLASS_UNCOVERED 2
 #define CLASS_UNRELIABLE 3
 
-/* Block sides */
-#define FST_SIDE_BOTH 0
-#define FST_SIDE_A 1
-#define FST_SIDE_B 2
-
 /* Planner output for one output block */
 typedef struct {
   int vx;
@@ -132,6 +127,24 @@ typedef struct {
   int mode;
   int side;
 } fst_block_plan_t;
+
+/* Pair record bits */
+#define PAIR_BAD 0x1u
+#define PAIR_FIELD_VALID 0x2u
+
+/* Projection plan of one pair at one phase */
+typedef struct {
+  int width;
+  int height;
+  int cols;
+  int rows;
+  uint32_t alpha;
+  int policy;
+  int cmf_en;
+  fst_block_plan_t *block;
+  uint8_t *substitute;
+  uint32_t *charge;
+} fst_plan_t;
 
 /* Frame settings copied at post */
 typedef struct {
@@ -192,6 +205,10 @@ typedef struct {
   fst_addr_list_t prev_err;
   int decim_dirty;
   fst_decim_t decim;
+
+  /* pair that ends with this frame */
+  uint32_t pair_flags;
+  uint32_t field_base;
 } fst_frame_t;
 
 /* One output frame start */
@@ -211,6 +228,7 @@ typedef struct {
   uint32_t fallback_ctrl;
   uint32_t power_ctrl;
   fst_addr_list_t tile_err;
+  fst_plan_t *plan;
 } fst_out_rec_t;
 
 typedef struct {
@@ -303,8 +321,19 @@ uint32_t fst_out_pixel_of(const fst_out_rec_t *rec, int x, int y, int *undefined
 int fst_block_mode(const fst_block_plan_t *block, uint32_t alpha, int cmf_en);
 void fst_block_choice(int policy, int block_class, int confidence, int conf_thresh,
                       fst_block_plan_t *block);
+uint32_t fst_out_source(const fst_out_rec_t *rec, int index, int x, int y, int *undefined);
 uint32_t fst_interp_pixel(const unsigned int *frame_a, const unsigned int *frame_b, int width,
                           int height, const fst_block_plan_t *plan, uint32_t alpha, int cmf_en,
                           int x, int y);
+
+/* projection planner */
+fst_plan_t *fst_plan_build(const uint32_t *forward, const uint32_t *backward, size_t pitch_words,
+                           int width, int height, uint32_t alpha, int policy, int threshold,
+                           int bidir_en, int cmf_en);
+fst_plan_t *fst_plan_build_memory(uint32_t slot_base, int width, int height, uint32_t alpha,
+                                  int policy, int threshold, int bidir_en, int cmf_en);
+void fst_plan_free(fst_plan_t *plan);
+void fst_plan_out_start(fst_out_rec_t *rec);
+uint32_t fst_plan_out_pixel(const fst_out_rec_t *rec, int x, int y, int *undefined);
 
 #endif

@@ -128,6 +128,10 @@ static uint32_t source(const fst_out_rec_t *rec, int index, int x, int y, int *u
   return frame->pix[(size_t)y * frame->cfg.width + (uint32_t)x];
 }
 
+uint32_t fst_out_source(const fst_out_rec_t *rec, int index, int x, int y, int *undefined) {
+  return source(rec, index, x, y, undefined);
+}
+
 uint32_t fst_out_pixel_of(const fst_out_rec_t *rec, int x, int y, int *undefined) {
   uint32_t policy = rec->mode_ctrl & 7u;
   uint32_t a;
@@ -136,6 +140,8 @@ uint32_t fst_out_pixel_of(const fst_out_rec_t *rec, int x, int y, int *undefined
   if (rec->flags & OFLAG_LONE) return source(rec, rec->a, x, y, undefined);
   if (policy == MODE_REPEAT)
     return source(rec, rec->phase < 0x8000u ? rec->a : rec->b, x, y, undefined);
+
+  if (rec->plan) return fst_plan_out_pixel(rec, x, y, undefined);
 
   /* zero vectors, every block averages */
   a = source(rec, rec->a, x, y, undefined);

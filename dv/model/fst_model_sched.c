@@ -33,6 +33,7 @@ void fst_sched_reset(void) {
   fst_m.offset = 0;
   for (index = 0; index < OUT_RING; index++) {
     fst_addr_free(&fst_m.out[index].tile_err);
+    fst_plan_free(fst_m.out[index].plan);
     memset(&fst_m.out[index], 0, sizeof fst_m.out[index]);
   }
   fst_m.started = 0;
@@ -287,9 +288,12 @@ int fst_model_out_start(unsigned int obs_flags, unsigned int *seq_a, unsigned in
     }
   }
 
-  /* zero vectors until the estimator sets fields */
-  out_flags |= OFLAG_NO_FIELD;
-  if (frame_bad(fst_m.a) || (!lone && frame_bad(fst_m.a + 1))) out_flags |= OFLAG_BAD;
+  /* zero vectors unless the pair has a good field set */
+  if (frame_bad(fst_m.a) ||
+      (!lone && (frame_bad(fst_m.a + 1) || (fst_m.frames[fst_m.a + 1].pair_flags & PAIR_BAD))))
+    out_flags |= OFLAG_BAD;
+  if (lone || (out_flags & OFLAG_BAD) || !(fst_m.frames[fst_m.a + 1].pair_flags & PAIR_FIELD_VALID))
+    out_flags |= OFLAG_NO_FIELD;
 
   if (fst_m.strict && (obs_flags & 0xE0u) != (out_flags & 0xE0u)) {
     fst_msg("output %u: progress flags 0x%02x, expected 0x%02x with no late frame",
@@ -298,6 +302,7 @@ int fst_model_out_start(unsigned int obs_flags, unsigned int *seq_a, unsigned in
   }
 
   fst_addr_free(&rec->tile_err);
+  fst_plan_free(rec->plan);
   memset(rec, 0, sizeof *rec);
   rec->valid = 1;
   rec->number = fst_m.out_count;
@@ -313,6 +318,7 @@ int fst_model_out_start(unsigned int obs_flags, unsigned int *seq_a, unsigned in
   rec->mode_ctrl = fst_m.mode_ctrl;
   rec->fallback_ctrl = fst_m.fallback_ctrl;
   rec->power_ctrl = fst_m.power_ctrl;
+  fst_plan_out_start(rec);
 
   *seq_a = rec->seq_a;
   *seq_b = rec->seq_b;

@@ -9,7 +9,7 @@ cc=${CC:-gcc}
 flags="-std=c99 -O2 -Wall -Wextra -pedantic -Werror -fPIC"
 
 # library
-for unit in "" _regs _sched _decim _interp; do
+for unit in "" _regs _sched _decim _interp _plan; do
   $cc $flags -c "$root/dv/model/fst_model$unit.c" -o "$out/fst_model$unit.o"
 done
 rm -f "$out/libfst_model.a"
@@ -18,9 +18,11 @@ ar rcs "$out/libfst_model.a" "$out"/fst_model*.o
 # sequence runner, used by the quality measurement
 $cc $flags "$root/dv/model/fst_run.c" "$out/libfst_model.a" -lm -o "$out/fst_run"
 
-# C unit test
+# C unit tests
 $cc $flags "$root/dv/model/test_model.c" "$out/libfst_model.a" -o "$out/test_model"
 "$out/test_model" | tee "$out/test_model.log"
+$cc $flags "$root/dv/model/test_plan.c" "$out/libfst_model.a" -o "$out/test_plan"
+"$out/test_plan" | tee "$out/test_plan.log"
 
 # DPI smoke test, a missing Verilator counts as a failure
 if command -v verilator >/dev/null 2>&1; then
@@ -51,6 +53,6 @@ for run in "sprites_320 60" "testsrc2_frac_320 24"; do
 done
 
 # totals
-cat "$out/test_model.log" "$out/dpi_smoke.log" "$out/sequences.log" |
+cat "$out/test_model.log" "$out/test_plan.log" "$out/dpi_smoke.log" "$out/sequences.log" |
   sed -n 's/^\([a-z0-9_]*: \)\{0,1\}\([0-9]*\) passed, \([0-9]*\) failed$/\2 \3/p' |
-  awk '{ p += $1; f += $2; n++ } END { if (n != 4) f++; printf "%d passed, %d failed\n", p, f; exit f != 0 }'
+  awk '{ p += $1; f += $2; n++ } END { if (n != 5) f++; printf "%d passed, %d failed\n", p, f; exit f != 0 }'
