@@ -528,7 +528,7 @@ class fst_test_out_commit extends fst_test;
   task body();
     int unsigned steps[int unsigned];
     env.cfg.uniform(8, 128, 64, 3000);
-    void'(env.cfg.randomize());
+    if (!env.cfg.randomize()) tb_error("stream settings did not randomize");
     env.cfg.min_checked = 18;
     env.apply_knobs();
     env.setup_stream();
@@ -571,7 +571,7 @@ class fst_test_sched extends fst_test;
   task body();
     int unsigned seen[int unsigned];
     env.cfg.uniform(frames, width, height, period);
-    void'(env.cfg.randomize());
+    if (!env.cfg.randomize()) tb_error("stream settings did not randomize");
     env.cfg.min_checked = (frames - 2) * period / 750;
     env.apply_knobs();
     env.setup_stream();
@@ -609,7 +609,7 @@ class fst_test_late_frame extends fst_test;
   task body();
     int unsigned held_after_start = 0;
     env.cfg.uniform(9, 128, 64, 3000);
-    void'(env.cfg.randomize());
+    if (!env.cfg.randomize()) tb_error("stream settings did not randomize");
     env.cfg.late_frame   = 5;
     env.cfg.late_outputs = 26;
     env.cfg.min_checked  = 20;
@@ -642,7 +642,7 @@ class fst_test_pts extends fst_test;
     logic [31:0] value;
     longint unsigned wrap = 64'h2_0000_0000;
     env.cfg.uniform(9, 128, 64, 3000, (kind == "wrap") ? wrap - 3 * 3000 - 1200 : 5000);
-    void'(env.cfg.randomize());
+    if (!env.cfg.randomize()) tb_error("stream settings did not randomize");
     case (kind)
       "discont": begin
         for (int i = 4; i < 9; i++) env.cfg.pts[i] = (env.cfg.pts[i] + 200000) % wrap;
@@ -705,7 +705,7 @@ class fst_test_frame_settings extends fst_test;
   task body();
     logic [31:0] value;
     env.cfg.uniform(9, 128, 64, 3000);
-    void'(env.cfg.randomize());
+    if (!env.cfg.randomize()) tb_error("stream settings did not randomize");
     // Frame 4 jumps by 5000 ticks under its own gap of 4000 and period 1500
     env.cfg.in_period[4] = 1500;
     env.cfg.pts_gap[4]   = 4000;
@@ -737,7 +737,7 @@ class fst_test_size_change extends fst_test;
     int unsigned boundaries = 0;
     int unsigned sizes[int unsigned];
     env.cfg.uniform(12, 128, 64, 3000);
-    void'(env.cfg.randomize());
+    if (!env.cfg.randomize()) tb_error("stream settings did not randomize");
     for (int i = 4; i < 8; i++) begin
       env.cfg.width[i]  = 192;
       env.cfg.height[i] = 96;
@@ -824,7 +824,7 @@ class fst_test_reset_traffic extends fst_test;
 
   task body();
     env.cfg.uniform(10, 128, 64, 3000);
-    void'(env.cfg.randomize());
+    if (!env.cfg.randomize()) tb_error("stream settings did not randomize");
     env.apply_knobs();
     env.setup_stream();
     fork
@@ -860,13 +860,14 @@ class fst_test_stress extends fst_test;
 
   task body();
     env.cfg.uniform(10, 160, 64, 1500);
-    void'(env.cfg.randomize() with {
-      sink_stall_pct inside {[30 : 40]};
-      line_hold_pct inside {[5 : 10]};
-      ar_stall_pct inside {[20 : 30]};
-      r_gap_pct inside {[10 : 20]};
-      interleave == 1;
-    });
+    // Verilator's solver cannot combine inline ranges with the dist constraints, so the
+    // heavy settings are drawn after a plain randomize
+    if (!env.cfg.randomize()) tb_error("stream settings did not randomize");
+    env.cfg.sink_stall_pct = $urandom_range(40, 30);
+    env.cfg.line_hold_pct = $urandom_range(10, 5);
+    env.cfg.ar_stall_pct = $urandom_range(30, 20);
+    env.cfg.r_gap_pct = $urandom_range(20, 10);
+    env.cfg.interleave = 1'b1;
     env.cfg.paced = 0;
     env.cfg.min_checked = 10;
     env.apply_knobs();
@@ -883,7 +884,7 @@ class fst_test_decerr_outside extends fst_test;
 
   task body();
     env.cfg.uniform(8, 208, 68, 1500);
-    void'(env.cfg.randomize());
+    if (!env.cfg.randomize()) tb_error("stream settings did not randomize");
     env.cfg.min_checked = 8;
     env.mem.decerr_outside = 1;
     env.apply_knobs();
@@ -909,7 +910,7 @@ class fst_test_bus_error extends fst_test;
     logic [31:0] line_addr;
     int unsigned cause;
     env.cfg.uniform(8, 128, 64, 3000);
-    void'(env.cfg.randomize());
+    if (!env.cfg.randomize()) tb_error("stream settings did not randomize");
     env.cfg.min_checked = 16;
     case (kind)
       // An odd row is read by the tile cache only
@@ -977,15 +978,14 @@ class fst_test_perf extends fst_test;
   task body();
     int unsigned measured = 0;
     longint unsigned frame_bytes = 64'd3840 * 2160 * 4;
-    void'(env.cfg.randomize() with {
-      sink_stall_pct == 0;
-      line_hold_pct == 0;
-      ar_stall_pct == 0;
-      aw_stall_pct == 0;
-      w_stall_pct == 0;
-      r_gap_pct == 0;
-      stride_pad == 0;
-    });
+    if (!env.cfg.randomize()) tb_error("stream settings did not randomize");
+    env.cfg.sink_stall_pct = 0;
+    env.cfg.line_hold_pct = 0;
+    env.cfg.ar_stall_pct = 0;
+    env.cfg.aw_stall_pct = 0;
+    env.cfg.w_stall_pct = 0;
+    env.cfg.r_gap_pct = 0;
+    env.cfg.stride_pad = 0;
     env.cfg.uniform(3, 3840, 2160, 1500);
     env.cfg.paced = 0;
     env.cfg.max_outputs = 8;
@@ -1091,7 +1091,7 @@ class fst_test_mode_policy extends fst_test;
 
   task body();
     env.cfg.uniform(8, 144, 64, 3000);
-    void'(env.cfg.randomize());
+    if (!env.cfg.randomize()) tb_error("stream settings did not randomize");
     env.cfg.min_checked = 20;
     env.apply_knobs();
     env.setup_stream();
@@ -1107,7 +1107,7 @@ class fst_test_buffer_reuse extends fst_test;
 
   task body();
     env.cfg.uniform(16, 128, 64, 1500);
-    void'(env.cfg.randomize());
+    if (!env.cfg.randomize()) tb_error("stream settings did not randomize");
     env.cfg.ring = 10;
     env.cfg.min_checked = 26;
     env.apply_knobs();
@@ -1139,7 +1139,7 @@ class fst_test_counters extends fst_test;
     };
 
     env.cfg.uniform(6, 128, 64, 3000);
-    void'(env.cfg.randomize());
+    if (!env.cfg.randomize()) tb_error("stream settings did not randomize");
     env.cfg.min_checked = 14;
     env.apply_knobs();
     env.setup_stream();

@@ -448,7 +448,7 @@ class fst_test_video_blend extends fst_test_video;
       if (!use_sequence(sequence_name, i * step, i)) return;
       env.cfg.pts[i] = 90000 + i * step * 750;
     end
-    void'(env.cfg.randomize());
+    if (!env.cfg.randomize()) tb_error("stream settings did not randomize");
     env.cfg.sink_stall_pct = $urandom_range(40, 10);
     env.cfg.line_hold_pct = $urandom_range(10, 1);
     env.cfg.min_checked = (count - 2) * step + 1;
@@ -516,7 +516,7 @@ class fst_test_video_ingest extends fst_test_video;
         if (!use_sequence(i < cut ? first : second, 2 * (i % cut), i)) return;
       end
     endcase
-    void'(env.cfg.randomize());
+    if (!env.cfg.randomize()) tb_error("stream settings did not randomize");
     env.cfg.ar_stall_pct = $urandom_range(30, 10);
     env.cfg.aw_stall_pct = $urandom_range(30, 10);
     env.cfg.w_stall_pct = $urandom_range(30, 10);
@@ -576,7 +576,7 @@ class fst_test_video_pause extends fst_test_video;
     logic [31:0] retired, status;
     frames(count + 2, 160, 96, 3000);
     post_count = count;
-    void'(env.cfg.randomize());
+    if (!env.cfg.randomize()) tb_error("stream settings did not randomize");
     env.cfg.sink_stall_pct = $urandom_range(30, 5);
     // Up to the last frame as A, then a run of repeats
     env.cfg.max_outputs = (count - 1) * 4 + 1 + tail;
@@ -623,7 +623,7 @@ class fst_test_video_reuse extends fst_test_video;
   task body();
     int unsigned count = 12;
     frames(count, 64, 64, 3000);
-    void'(env.cfg.randomize());
+    if (!env.cfg.randomize()) tb_error("stream settings did not randomize");
     env.cfg.stride_pad = 0;
     reuse_ring = 4;
     reuse_step = 16384;
@@ -658,7 +658,7 @@ class fst_test_video_pts_gap extends fst_test_video;
     for (int unsigned i = jump; i < count; i++) env.cfg.pts[i] += 200000;
     // Frame 9 lands 1000 ticks before frame 8, the rest keep their spacing from it
     for (int unsigned i = back; i < count; i++) env.cfg.pts[i] -= 4000;
-    void'(env.cfg.randomize());
+    if (!env.cfg.randomize()) tb_error("stream settings did not randomize");
     env.cfg.min_checked = (count - 2) * 4;
     install_monitor();
     env.apply_knobs();
