@@ -860,7 +860,7 @@ class fst_test_stress extends fst_test;
 
   task body();
     env.cfg.uniform(10, 160, 64, 1500);
-    // Verilator's solver cannot combine inline ranges with the dist constraints, so the
+    // The simulator's solver cannot combine inline ranges with the dist constraints, so the
     // heavy settings are drawn after a plain randomize
     if (!env.cfg.randomize()) tb_error("stream settings did not randomize");
     env.cfg.sink_stall_pct = $urandom_range(40, 30);
