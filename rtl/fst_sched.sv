@@ -504,6 +504,12 @@ module fst_sched
   // Table size must be a power of two for the ring pointers
   initial assert (FRAMES == (1 << IDX_W) && FRAMES > NUM_SLOTS);
 
+  // Stages are offered only frames that hold a slot
+  a_ing_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ing_valid |-> live_r[ing_ptr_r]);
+  a_est_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_est_valid |-> live_r[est_ptr_r]);
+
   // Slots never double-allocated, and every held slot belongs to one live frame or the intake
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_desc_pop |-> free_mask_r[lowest_free]);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

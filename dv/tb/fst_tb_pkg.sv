@@ -37,7 +37,12 @@ package fst_tb_pkg;
     fst_test_buffer_reuse buffer_reuse;
     fst_test_counters counters;
     fst_test_reg_random reg_random;
+    fst_test_status_busy status_busy;
     case (name)
+      "status_busy": begin
+        status_busy = new(name, env);
+        return status_busy;
+      end
       "reg_reset": begin
         reg_reset = new(name, env);
         return reg_reset;

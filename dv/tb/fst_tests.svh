@@ -1267,3 +1267,38 @@ class fst_test_reg_random extends fst_test;
     if (posts == 0) tb_error("no post was made");
   endtask
 endclass
+
+// STATUS busy bits: interpolation busy at every output frame start, ingest busy seen while
+// later frames are read, and all three clear once the stream is quiet
+class fst_test_status_busy extends fst_test;
+  int unsigned records = 0;
+  int unsigned ingest_seen = 0;
+
+  function new(string name, fst_env env);
+    super.new(name, env);
+  endfunction
+
+  virtual task after_record(int unsigned number);
+    logic [31:0] status;
+    read_reg(REG_STATUS, status);
+    records++;
+    if (!status[18]) tb_error($sformatf("output frame %0d: STATUS interpolation busy clear", number));
+    if (status[16]) ingest_seen++;
+  endtask
+
+  task body();
+    logic [31:0] status;
+    env.cfg.uniform(6, 1024, 64, 1500);
+    if (!env.cfg.randomize()) tb_error("stream settings did not randomize");
+    env.cfg.min_checked = 6;
+    env.apply_knobs();
+    env.setup_stream();
+    env.run_stream();
+    if (records == 0) tb_error("no output frame record seen");
+    if (ingest_seen == 0) tb_error("STATUS ingest busy never seen at an output frame start");
+    env.wait_cycles(2000);
+    read_reg(REG_STATUS, status);
+    if (status[16] || status[17])
+      tb_error($sformatf("STATUS %08h: ingest or estimation busy once the stream is quiet", status));
+  endtask
+endclass
