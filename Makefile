@@ -35,6 +35,7 @@ test-unit:
 	@bash dv/unit/axi_master/run.sh
 	@bash dv/unit/tcache/run.sh
 	@bash dv/unit/interp/run.sh
+	@bash dv/unit/plan/run.sh
 
 test-top:
 	@bash dv/run_tests.sh default

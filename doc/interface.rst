@@ -779,7 +779,8 @@ are 0.
      - The beat's data is taken as zero and the frame is marked bad
      - bus address
    * - SLVERR or DECERR on a field read, or on a field write
-     - The pair is marked bad
+     - The pair is marked bad. The planner reads a pair's field once for errors before it
+       plans from it, and a failed read there gives that output frame zero vectors
      - bus address
 
 A bad frame is still ingested and used. Both pairs that include it are shown with zero vectors

@@ -18,6 +18,9 @@ rtl/fst_decim_luma.sv
 rtl/fst_decim_reader.sv
 rtl/fst_decim_stats.sv
 rtl/fst_decim.sv
+rtl/fst_plan_fetch.sv
+rtl/fst_plan_proj.sv
+rtl/fst_plan_emit.sv
 rtl/fst_plan.sv
 rtl/fst_tcache_tags.sv
 rtl/fst_tcache_parts.sv

@@ -279,7 +279,10 @@ module fst_frc_top
   logic rec_ready;
   fst_plan_rec_t rec;
 
-  fst_plan u_plan (
+  fst_plan #(
+      .BIDIR_EN (BIDIR_EN),
+      .MAX_WIDTH(MAX_WIDTH)
+  ) u_plan (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_ofr_valid     (ofr_valid),

@@ -10,7 +10,7 @@ mkdir -p "$BUILD"
 VFLAGS=(--binary --assert --timing -x-assign unique -x-initial unique -Wno-fatal -Wno-lint -Wno-style
   -O2 --Mdir)
 RTL_FILES=("$RTL/fst_pkg.sv" "$RTL/fst_plan_pkg.sv" "$RTL/fst_ram_1r1w.sv" "$RTL/fst_fifo.sv"
-  "$RTL/fst_clkgate.sv" "$RTL/fst_plan.sv" "$RTL/fst_tcache_tags.sv" "$RTL/fst_tcache_fill.sv"
+  "$RTL/fst_clkgate.sv" "$RTL/fst_plan_fetch.sv" "$RTL/fst_plan_proj.sv" "$RTL/fst_plan_emit.sv" "$RTL/fst_plan.sv" "$RTL/fst_tcache_tags.sv" "$RTL/fst_tcache_fill.sv"
   "$RTL/fst_tcache_data.sv" "$RTL/fst_tcache_parts.sv" "$RTL/fst_tcache.sv")
 
 passed=0
