@@ -135,7 +135,7 @@ package fst_tb_pkg;
         counters = new(name, env);
         return counters;
       end
-      "tile_error", "tile_once_error", "ingest_error", "write_error": begin
+      "tile_error", "tile_once_error", "ingest_error", "prev_error", "write_error": begin
         bus_error = new(name, env, name.substr(0, name.len() - 7));
         return bus_error;
       end

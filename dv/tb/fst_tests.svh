@@ -931,6 +931,12 @@ class fst_test_bus_error extends fst_test;
         env.mem.add_error(line_addr, line_addr + 64, RESP_DECERR, 1'b1);
         cause = ERR_INGEST;
       end
+      // Luma plane of slot 1 fails once when the next ingest reads it back
+      "prev": begin
+        line_addr = env.cfg.ws_base + 1 * WS_SLOT_SIZE + WS_LUMA_OFS + 64;
+        env.mem.add_error(line_addr, line_addr + 64, RESP_SLVERR, 1'b1, 1'b1, 1'b0);
+        cause = ERR_INGEST;
+      end
       // Luma plane of slot 2, whichever frame gets it first
       default: begin
         line_addr = env.cfg.ws_base + 2 * WS_SLOT_SIZE + WS_LUMA_OFS + 64;
@@ -953,6 +959,8 @@ class fst_test_bus_error extends fst_test;
       tb_error($sformatf("ERR_FIRST %08h: not a tile read", first));
     if (kind == "ingest" && (first[6:4] != 4 || first[7]))
       tb_error($sformatf("ERR_FIRST %08h: not an ingest read", first));
+    if (kind == "prev" && (first[6:4] != 5 || first[7]))
+      tb_error($sformatf("ERR_FIRST %08h: not a previous-plane read", first));
     if (kind == "write" && (first[6:4] != 0 || !first[7]))
       tb_error($sformatf("ERR_FIRST %08h: not a write", first));
     if (address[31:6] != line_addr[31:6])
