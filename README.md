@@ -45,8 +45,10 @@ with the C reference model.
 - AXI4 master with per-ID caps, tile-cache priority, per-ID in-order routing and error
   capture.
 
-Not built yet: the search-window buffer, motion estimator, vector post-processor, the
-planner's use of vector fields, cadence detection, the fallback and the power manager. The
+The planner's field path (projection onto the output grid, the per-row tile cap, mode choice
+and neighbour vectors) is built and passes its unit testbench, but no top-level test reaches
+it until the estimator writes fields. Not built yet: the search-window buffer, motion
+estimator, vector post-processor, cadence detection, the fallback and the power manager. The
 full list is in the known issues.
 
 ## Layout
@@ -56,7 +58,7 @@ full list is in the known issues.
 | `rtl/` | SystemVerilog RTL, one module per file, file lists `fst_default.f` and `fst_minimal.f` |
 | `dv/tb/` | Class-based top-level testbench for Verilator |
 | `dv/model/` | Bit-exact C reference model, called through DPI-C |
-| `dv/unit/` | Unit testbenches of the AXI master and storage, the tile cache and the interpolator |
+| `dv/unit/` | Unit testbenches of the AXI master and storage, the planner, the tile cache and the interpolator |
 | `dv/gen/`, `dv/tests/cases/` | Sequence generators and test inputs written by the project |
 | `dv/mutants/` | Deliberate one-line RTL faults and the tests that catch them |
 | `syn/` | Lint waivers, elaboration check, synthesis and layout scripts |
@@ -87,14 +89,17 @@ ffmpeg from Debian.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Cycles per interpolated 3840x2160 frame (zero vectors) | ≤ 3.2 M | 3,014,393 | `make perf` |
+| Cycles per interpolated 3840x2160 frame (zero vectors) | ≤ 3.2 M | 3,014,348 | `make perf` |
 | Reads per interpolated frame (zero vectors) | ≤ 2.5 frames | 1.99 frames (66.35 MB) | `make perf` |
 | Luma PSNR ≥ 32 dB | 90 % of frames | 5 % (10 of 182), zero-vector blend | `make quality` |
 | Mean PSNR against minterpolate mci | ≤ 1 dB below | 19.1 to 33.0 dB against 26.2 to 41.3 dB | `make quality` |
 | Both fields of a 60 Hz pair | ≤ 6.5 M cycles | not measured, no estimator | |
 | Estimation traffic | ≤ 1.5 B per input pixel | not measured, no estimator | |
 | SAD array and interpolator enables low on still and locked film | ≥ 90 % of cycles | not measured, no power manager | |
+| Worst WC setup slack at 2.5 ns, full size, before placement | ≥ 0 ps | −2402 ps in `fst_tcache` (macro write-address fanout), other units +875 ps or more | `make synth` |
 
-The perf figures come from one run of the `perf_4k` test against the 400 ns memory model
+`make synth` and `make pnr` run the OpenROAD flow for ASAP7 outside CI and take tens of
+minutes; `make pnr` has not completed on the current RTL. The perf figures come from one run
+of the `perf_4k` test against the 400 ns memory model
 with no stalls. They describe the zero-vector path only; motion vectors add neighbour and
 co-located tap cycles and tile overfetch.
