@@ -74,6 +74,8 @@ module fst_sched_div
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> i_num_int < i_den);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !busy_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> rem_r < den_r);
+  // Done only ends a division that ran
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> $past(busy_r));
 `endif
 
 endmodule
