@@ -947,7 +947,9 @@ order, so a waiting part always gets its ways.
 Interpolation
 ~~~~~~~~~~~~~
 
-All arithmetic is per color channel, on 10-bit values. The temporal weight is
+The set of modes follows the frame interpolation techniques of *Motion Estimation Based Frame
+Rate Conversion Hardware Designs*, section Frame Interpolation Hardware; the formulas below
+are this block's own. All arithmetic is per color channel, on 10-bit values. The temporal weight is
 w = (α + 128) >> 8, from 0 to 256. A side's motion-compensated value at position (X, Y) in
 1/16 pixel, with x0 = X >> 4, fx = X & 15, y0 = Y >> 4, fy = Y & 15 and the four taps clamped
 to the frame, is

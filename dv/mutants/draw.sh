@@ -52,7 +52,7 @@ draw() {
         old=$(printf '%s' "$text" | sed -E 's/^\s+//')
         new=${old/"$from"/"$to"}
         printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next" "$class" "$file" "$line" "$name" \
-          "$old" "$new" "TBD" >> "$table"
+          "$old" "$new" "none: no catching test named yet" >> "$table"
         next=$((next + 1)); picked=$((picked + 1))
         break
       fi
