@@ -60,4 +60,7 @@ Weaknesses
   overwritten before it is read fails the test with an explicit error.
 * The strict-timing check of the output records has not been seen failing in a run; it rests
   on a reading of the model's code.
-* Two mutants are waived as equivalent (``dv/mutants/mutants.tsv`` gives the reasons).
+* One mutant is waived as equivalent (``dv/mutants/mutants.tsv`` gives the reason).
+* ``make ci`` took 63 minutes on 8 cores against an aim of ten, mostly in ``mutants``: each
+  top-level mutant rebuilds the testbench, and a tile-cache mutant that hangs runs every
+  tile-cache unit test to its cycle watchdog.
