@@ -13,28 +13,29 @@ fi
 requested=("$@")
 list=dv/tests/top_tests.list
 jobs=${JOBS:-$(nproc)}
+tb=${TB_DIR:-$root/build/tb}
 
 # Reference model as a C library
-mkdir -p build/tb/model
-rm -f build/tb/model/*.o build/tb/model/libfst_model.a
+mkdir -p "$tb/model"
+rm -f "$tb"/model/*.o "$tb/model/libfst_model.a"
 for f in dv/model/fst_model*.c; do
-  gcc -std=c99 -O2 -fPIC -c "$f" -o "build/tb/model/$(basename "$f" .c).o" || { echo "0 passed, 1 failed"; exit 1; }
+  gcc -std=c99 -O2 -fPIC -c "$f" -o "$tb/model/$(basename "$f" .c).o" || { echo "0 passed, 1 failed"; exit 1; }
 done
-ar rcs build/tb/model/libfst_model.a build/tb/model/*.o
+ar rcs "$tb/model/libfst_model.a" "$tb"/model/*.o
 
 # Sequences for the tests that read them, rendered once per run
-export SEQ_DIR=${SEQ_DIR:-$root/build/tb/seq}
+export SEQ_DIR=${SEQ_DIR:-$tb/seq}
 video='^\(blend_\|ingest_\(still\|pan\|scene_cut\)_\)'
 if { [ ${#requested[@]} -eq 0 ] && grep -q "$video" "$list"; } ||
   printf '%s\n' "${requested[@]}" | grep -q "$video"; then
-  python3 dv/gen/fst_seqgen.py "$SEQ_DIR" >build/tb/seqgen.log 2>&1 ||
-    echo "sequence generation failed, see build/tb/seqgen.log"
+  python3 dv/gen/fst_seqgen.py "$SEQ_DIR" >"$tb/seqgen.log" 2>&1 ||
+    echo "sequence generation failed, see $tb/seqgen.log"
 fi
 
 passed=0
 failed=0
 for build in "${builds[@]}"; do
-  out=build/tb/$build
+  out=$tb/$build
   mkdir -p "$out"
   params=()
   [ "$build" = minimal ] && params=(-GCADENCE_EN=0 -GBIDIR_EN=0 -GCMF_EN=0)
@@ -46,7 +47,7 @@ for build in "${builds[@]}"; do
       -Idv/tb -Idv/model \
       dv/tb/fst_tb_log_pkg.sv dv/tb/fst_ctl_if.sv dv/tb/fst_axil_if.sv dv/tb/fst_axi_if.sv \
       dv/tb/fst_axis_if.sv dv/tb/fst_tb_pkg.sv dv/tb/fst_tb_top.sv \
-      "$root/build/tb/model/libfst_model.a" \
+      "$tb/model/libfst_model.a" \
       -CFLAGS "-O2 -I$root/dv/model" \
       --top-module fst_tb_top "${params[@]}" \
       -j "$jobs" -Mdir "$out/obj" -o fst_tb >"$out/build.log" 2>&1; then
