@@ -623,8 +623,9 @@ Each block of a field has a 32-bit little-endian record at
 ``slot + 0x228000 + by × pitch + 4 × bx`` (forward) or at 0x248000 (backward): [7:0]
 horizontal vector, [15:8] vertical vector, both two's complement in full-resolution pixels,
 [17:16] class (0 normal, 1 covered, 2 uncovered, 3 unreliable), [23:18] zero, [31:24]
-confidence. The pair record holds [0] bad, [1] field valid, and in bytes 4 to 7 the number of
-unreliable blocks.
+confidence. The pair record holds [0] bad, [1] field valid, in bytes 4 to 7 the number of
+unreliable blocks and in bytes 8 to 11 the sum of the forward confidences (see
+`Vector post-processing`_).
 
 Scheduling
 ----------
@@ -733,8 +734,8 @@ Frames are ingested one at a time in posting order, each as soon as it has a slo
 previous ingest is done. The pair (*i* − 1, *i*) is estimated once frame *i* is ingested,
 when both frames have the same size, and after the pair before it. A frame whose previous
 frame has another size, or is the first frame, is ingested without previous-frame statistics
-and starts a new vector history. Until the motion estimator is built, the estimation stage
-completes every pair as soon as it starts, with no field set.
+and starts a new vector history. The estimation of a pair is done once its pair record has
+been written, and the pair then has a field set (see `Motion estimation`_).
 
 Film cadence
 ~~~~~~~~~~~~
@@ -868,12 +869,178 @@ so its bad flag covers read errors and every earlier write error. An error on th
 own write marks the frame bad for the scheduler and in ``FRAME_STAT``, but cannot reach the
 record. The repeat flag is computed whether or not cadence detection is enabled.
 
-Motion estimation and vector post-processing
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Motion estimation
+~~~~~~~~~~~~~~~~~
 
-Every vector in a field lies inside the frame's ``SEARCH_RANGE``. The search, median filter,
-consistency check and classes are specified together with their units, which are not built
-yet. Until they are, no pair has a field set.
+The estimator finds one vector per 16 × 16 block for each field of a pair (A, B) by block
+matching on the two luma planes. The forward field has one vector per block of A, pointing to
+where the block's content lies in B. The backward field has one per block of B, pointing into
+A. The search follows the recursive variable-step search with temporal, spatial and main paths
+and the adaptive early-termination threshold of *Motion Estimation Based Frame Rate Conversion
+Hardware Designs*, section Recursive Dynamically Variable Step Search. The candidate sets,
+order and limits below are this block's own. Each field is computed on its own, so the order in
+which the hardware interleaves the two fields has no effect on the result.
+
+We use the frame size and settings of the pair's newer frame B. With W2 = width/2 and
+H2 = height/2, plane pixels outside the plane are taken from the nearest edge pixel:
+
+   S(u, v) = L(clamp(u, 0, W2 − 1), clamp(v, 0, H2 − 1))
+
+For the forward field the source plane is A's and the reference plane B's. For the backward
+field they swap. Vectors are stored in full-resolution pixels, while the search runs on the
+half-resolution planes, so a plane offset h corresponds to the vector 2h. The ranges are
+R\ :sub:`x` = min(``SEARCH_RANGE`` horizontal, 96) and R\ :sub:`y` = min(vertical, 48) in
+full-resolution pixels, and H\ :sub:`x` = R\ :sub:`x` >> 1, H\ :sub:`y` = R\ :sub:`y` >> 1 on the
+plane. ``clampH`` limits each component of a plane offset to ±H, and ``clampF`` each
+component of a vector to ±R.
+
+**Matching cost.** Block (bx, by) covers source pixels u = 8bx + i and v = 8by + j for i and j
+from 0 to 7, with the clamping above, so a partial last block row repeats the plane's last
+line. The cost of plane offset h is
+
+   SAD(h) = Σ |S\ :sub:`src`\ (8bx + i, 8by + j) − S\ :sub:`ref`\ (8bx + i + h\ :sub:`x`, 8by + j + h\ :sub:`y`)|
+
+over the 64 pixels. For a full-resolution vector V, let q = V >> 1 (arithmetic) and o = V & 1
+per component, and let p\ :sub:`mn` = S\ :sub:`ref`\ (8bx + i + q\ :sub:`x` + m, 8by + j + q\ :sub:`y` + n),
+each clamped on its own. The reference sample is p\ :sub:`00` when both o are 0,
+(p\ :sub:`00` + p\ :sub:`10` + 1) >> 1 when only o\ :sub:`x` is 1, (p\ :sub:`00` + p\ :sub:`01` + 1) >> 1
+when only o\ :sub:`y` is 1, and (p\ :sub:`00` + p\ :sub:`10` + p\ :sub:`01` + p\ :sub:`11` + 2) >> 2
+when both are 1. SADF(V) is the sum of absolute differences against these samples, so
+SADF(2h) = SAD(h). Every SAD fits in 14 bits.
+
+**Static blocks.** A block whose statistics word in B's block statistics has the static bit
+set takes the vector (0, 0) and the SAD in bits 13:0 of that word in both fields, and no
+candidate is evaluated for it.
+
+**Comparison rule.** Every other block keeps a best offset and its SAD. Candidates are
+evaluated in the order given below, and a candidate replaces the best only when its SAD is
+strictly smaller, so among equal costs the earliest candidate wins.
+
+**Predictors.** A full-resolution vector v from a field becomes the plane offset
+clampH(v >> 1), with an arithmetic shift per component. The seven predictors are evaluated
+in this order, and the first sets the initial best:
+
+1. zero, (0, 0)
+2. temporal: the vector of block (bx, by) in the same field of the previous pair, read from
+   A's slot, or (0, 0) when the scheduler gives no valid previous field (the first pair after
+   a size change or a history start, or a previous pair that was bad)
+3. left, (bx − 1, by)
+4. top, (bx, by − 1)
+5. top right, (bx + 1, by − 1)
+6. top left, (bx − 1, by − 1)
+7. update: clampH(base + U[(bx + 2 by) mod 8]), where base is the left predictor's offset for
+   bx > 0, else the top predictor's for by > 0, else (0, 0), and U is the list (1, 0), (0, 1),
+   (−1, 0), (0, −1), (2, 1), (−2, −1), (1, −2), (−1, 2)
+
+The spatial predictors 3 to 6 take the raw output vectors of this field's own earlier blocks,
+before the post-processor. A neighbour outside the block grid gives (0, 0) and is still
+evaluated, so every searched block evaluates exactly seven predictors.
+
+**Early termination.** The threshold is T = max(τ, m), with τ from ``ME_THRESH`` and m the
+smallest raw output SAD of the available neighbours among left, top left, top and top right in
+the same field. Static neighbours count with their statistics SAD. A block with none of them
+(block (0, 0)) uses T = τ. With s the best SAD after the predictors:
+
+* if s > 2T and the budget allows the main path (below), the main path and the step search
+  run;
+* otherwise, if s > T and the budget allows the step search, the step search runs;
+* otherwise neither runs.
+
+**Main path.** A coarse grid over the whole range: offsets (8i, 8j) for j from −(H\ :sub:`y` >> 3)
+to H\ :sub:`y` >> 3 in the outer order and i from −(H\ :sub:`x` >> 3) to H\ :sub:`x` >> 3 in the
+inner order. This is M = (2 (H\ :sub:`x` >> 3) + 1)(2 (H\ :sub:`y` >> 3) + 1) candidates, 91 at the
+full range. They are compared against the best from the predictors.
+
+**Step search.** Three steps of size 4, 2 and 1. Each step takes the best c at its start and
+evaluates clampH(c + size · d) for the eight directions d in the order (−1, −1), (0, −1),
+(1, −1), (−1, 0), (1, 0), (−1, 1), (0, 1), (1, 1). The center of a step does not move while its
+eight candidates are evaluated.
+
+**Refinement.** Every searched block ends with a refinement at full resolution. With the best
+offset h and its SAD, the start vector is V = 2h with cost SAD(h), and the eight candidates
+clampF(2h + d) are evaluated with SADF in the direction order above. The block's raw output is
+the best vector and its SAD.
+
+**Candidate budget.** Each field counts the candidates it evaluates in each block row
+(predictors, main path, steps and refinement; static blocks count nothing). Let *used* be the
+count before the block and r = width/16 − 1 − bx the blocks after it in the row. With the cap
+C = 48 × width/16 per field and block row, the main path is allowed when
+used + 7 + M + 24 + 8 + 15r ≤ C, and the step search when used + 7 + 24 + 8 + 15r ≤ C. Any block
+can always afford its 15 predictor and refinement candidates, so no field ever evaluates more
+than C candidates in a block row, whatever the content. At 3840 wide this is 11,520 per field
+and block row.
+
+Every vector the estimator produces lies inside ±R\ :sub:`x` by ±R\ :sub:`y`.
+
+Vector post-processing
+~~~~~~~~~~~~~~~~~~~~~~
+
+The post-processor cleans the raw fields with a 3 × 3 vector median, checks the two fields
+against each other, classes every block and writes the final records. The median reuses the
+pairwise distances of consecutive windows, following the data-reuse vector median filter of
+*Motion Estimation Based Frame Rate Conversion Hardware Designs*, section Computation
+Reductions for 3x3 VMF. The distances here are L1, |v| = |v\ :sub:`x`| + |v\ :sub:`y`|.
+
+**Median.** For a field X and block b = (bx, by), the window is w\ :sub:`0` = b followed by
+(bx − 1, by − 1), (bx, by − 1), (bx + 1, by − 1), (bx − 1, by), (bx + 1, by), (bx − 1, by + 1),
+(bx, by + 1), (bx + 1, by + 1), each clamped to the block grid, so edge blocks repeat. With
+D\ :sub:`k` the sum over all nine j of |X(w\ :sub:`k`) − X(w\ :sub:`j`)|, the median M\ :sub:`X`\ (b)
+is X(w\ :sub:`k`) for the smallest k with the least D\ :sub:`k`. The center therefore wins ties.
+
+**Consistency.** The forward median vector f = M\ :sub:`F`\ (b) lands on block
+l = (bx + ((f\ :sub:`x` + 8) >> 4), by + ((f\ :sub:`y` + 8) >> 4)) with arithmetic shifts, clamped to
+the grid. The forward field is consistent at b when |f + M\ :sub:`G`\ (l)| ≤ 4, with G the
+backward field. The backward field is consistent at b under the same rule with the roles of F
+and G swapped.
+
+**Classes.** Each block position gets one class, written into both fields' records:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Forward consistent
+     - Backward consistent
+     - Class
+   * - yes
+     - yes
+     - normal
+   * - no
+     - yes
+     - covered, use A
+   * - yes
+     - no
+     - uncovered, use B
+   * - no
+     - no
+     - unreliable
+
+Without ``BIDIR_EN`` only the forward field exists, its median is taken the same way, and
+every class is normal.
+
+**Confidence.** The record of field X at b has confidence 255 − min(255, SAD\ :sub:`X`\ (b) >> 4),
+halved (shifted right by one) for an unreliable block, where SAD\ :sub:`X`\ (b) is the raw
+output SAD of the block itself.
+
+**Records.** The forward record at b holds M\ :sub:`F`\ (b), the class and the forward
+confidence, and the backward record M\ :sub:`G`\ (b), the class and the backward confidence.
+Every record of a row and the zero padding to the row pitch are written, in 64-byte lines, in
+any order. The pair record is written last, once every field write of the pair has been
+answered. Its word 0 holds [0] bad and [1] field valid (always 1), word 1 the number of
+unreliable blocks, word 2 the sum of the forward confidences, and the rest is zero.
+
+The pair is bad when either frame is bad, or when an estimation read (IDs 6 and 7) or a field
+write of the pair returned an error. A bad pair's field records are written but their contents
+are not specified, and neither are words 1 and 2 of its pair record. An error on the pair
+record's own write marks the pair bad for the scheduler but cannot reach the record.
+
+Estimation traffic
+~~~~~~~~~~~~~~~~~~
+
+For each block row the estimator reads B's block statistics row and, with a valid previous
+field, the temporal rows of A's forward and backward fields, all on ID 7. The search window
+reads both luma planes once per pair on ID 6, each line in whole 64-byte reads up to the row
+pitch, and never reads a line outside the plane. The estimation of a pair therefore reads
+about 0.5 bytes per input pixel and writes about 0.03.
 
 Projection planning
 ~~~~~~~~~~~~~~~~~~~

@@ -1,5 +1,6 @@
 rtl/fst_pkg.sv
 rtl/fst_plan_pkg.sv
+rtl/fst_me_pkg.sv
 rtl/fst_clkgate.sv
 rtl/fst_ram_1p.sv
 rtl/fst_ram_1r1w.sv
