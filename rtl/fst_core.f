@@ -33,4 +33,10 @@ rtl/fst_interp_mode.sv
 rtl/fst_interp_blend.sv
 rtl/fst_interp.sv
 rtl/fst_out.sv
+rtl/fst_me_op_pkg.sv
+rtl/fst_me_refine.sv
+rtl/fst_me_issue.sv
+rtl/fst_me_fetch.sv
+rtl/fst_me_field.sv
+rtl/fst_me.sv
 rtl/fst_frc_top.sv
