@@ -39,4 +39,8 @@ rtl/fst_me_issue.sv
 rtl/fst_me_fetch.sv
 rtl/fst_me_field.sv
 rtl/fst_me.sv
+rtl/fst_swin_load.sv
+rtl/fst_swin_read.sv
+rtl/fst_swin.sv
+rtl/fst_sad_array.sv
 rtl/fst_frc_top.sv
