@@ -107,8 +107,8 @@ module fst_me
   assign stat_pitch = SIZE_W'(round_up_line(AXI_ADDR_W'({cols_r, 1'b0})));
   assign temp_pitch = SIZE_W'(round_up_line(AXI_ADDR_W'({cols_r, 2'b00})));
   assign plane_pitch = SIZE_W'(round_up_line(AXI_ADDR_W'(ctx_r.cfg.width >> 1)));
-  assign stat_lines = 4'((cols_r + 8'd31) >> 5);
-  assign temp_lines = 4'((cols_r + 8'd15) >> 4);
+  assign stat_lines = 4'(({1'b0, cols_r} + 9'd31) >> 5);
+  assign temp_lines = 4'(({1'b0, cols_r} + 9'd15) >> 4);
 
   always_ff @(posedge i_clk) begin
     if (accept) begin

@@ -252,8 +252,6 @@ module fst_me_field
   fst_ofs2_t temporal;
   fst_ofs2_t update_base;
   logic [2:0] update_sel;
-  logic [SAD_W-1:0] nbr_min;
-  logic nbr_any;
   logic [15:0] thresh_nxt;
 
   assign lb_top_right_ok = by_r != '0 && !last_col;
@@ -287,26 +285,26 @@ module fst_me_field
     pred_nxt[6].y = clamp_ofs((OFS_W + 1)'(update_base.y) + (OFS_W + 1)'(UPD_Y[update_sel]), i_half_y);
   end
 
-  // Smallest neighbour SAD and the threshold
+  // Smallest neighbour SAD and the threshold, as a two-level tree
+  function automatic logic [SAD_W:0] smaller(input logic a_ok, input logic [SAD_W-1:0] a_sad,
+                                             input logic b_ok, input logic [SAD_W-1:0] b_sad);
+    if (a_ok && (!b_ok || a_sad <= b_sad)) begin
+      return {1'b1, a_sad};
+    end
+    return {b_ok, b_sad};
+  endfunction
+
+  logic [SAD_W:0] min_left;
+  logic [SAD_W:0] min_top;
+  logic [SAD_W:0] min_all;
+
   always_comb begin
-    nbr_min = SAD_MAX;
-    nbr_any = 1'b0;
-    if (left_r.avail && left_r.sad < nbr_min) begin
-      nbr_min = left_r.sad;
-    end
-    if (top_left_r.avail && top_left_r.sad < nbr_min) begin
-      nbr_min = top_left_r.sad;
-    end
-    if (top_r.avail && top_r.sad < nbr_min) begin
-      nbr_min = top_r.sad;
-    end
-    if (top_right_rd.avail && top_right_rd.sad < nbr_min) begin
-      nbr_min = top_right_rd.sad;
-    end
-    nbr_any = left_r.avail || top_left_r.avail || top_r.avail || top_right_rd.avail;
+    min_left = smaller(left_r.avail, left_r.sad, top_left_r.avail, top_left_r.sad);
+    min_top = smaller(top_r.avail, top_r.sad, top_right_rd.avail, top_right_rd.sad);
+    min_all = smaller(min_left[SAD_W], min_left[SAD_W-1:0], min_top[SAD_W], min_top[SAD_W-1:0]);
     thresh_nxt = i_tau;
-    if (nbr_any && 16'(nbr_min) > i_tau) begin
-      thresh_nxt = 16'(nbr_min);
+    if (min_all[SAD_W] && 16'(min_all[SAD_W-1:0]) > i_tau) begin
+      thresh_nxt = 16'(min_all[SAD_W-1:0]);
     end
   end
 

@@ -251,7 +251,19 @@ module fst_me_issue
 
 `ifndef SYNTHESIS
   logic swin_expected;
+  logic [SAD_LAT-1:0] sad_sent_r;
   assign swin_expected = data_stage.valid && data_stage.op.kind != OP_HALF;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sad_sent_r <= '0;
+    end else begin
+      sad_sent_r <= {sad_sent_r[SAD_LAT-2:0], o_sad_valid};
+    end
+  end
+
+  a_sad_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sad_valid == sad_sent_r[SAD_LAT-1]);
 
   a_swin_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_swin_rd_valid == swin_expected);
