@@ -21,25 +21,25 @@ module fst_me
     input  fst_est_ctx_t i_est_ctx,
 
     // Search window
-    output logic                       o_swin_start,
-    output fst_swin_ctx_t              o_swin_ctx,
+    output logic                        o_swin_start,
+    output fst_swin_ctx_t               o_swin_ctx,
     output logic           [BROW_W-1:0] o_swin_row,
-    input  logic                       i_swin_row_ready,
-    output logic                       o_swin_row_release,
-    output logic                       o_swin_rd_valid,
-    output fst_swin_req_t              o_swin_rd_req,
-    input  logic                       i_swin_rd_valid,
-    input  fst_swin_data_t             i_swin_rd_data,
-    input  logic                       i_swin_err,
+    input  logic                        i_swin_row_ready,
+    output logic                        o_swin_row_release,
+    output logic                        o_swin_rd_valid,
+    output fst_swin_req_t               o_swin_rd_req,
+    input  logic                        i_swin_rd_valid,
+    input  fst_swin_data_t              i_swin_rd_data,
+    input  logic                        i_swin_err,
 
     // SAD array
-    output logic                          o_sad_valid,
-    output fst_blk_t                      o_sad_cur,
-    output fst_blk_t                      o_sad_cand,
-    output fst_sad_tag_t                  o_sad_tag,
-    input  logic                          i_sad_valid,
-    input  logic          [    SAD_W-1:0] i_sad,
-    input  fst_sad_tag_t                  i_sad_tag,
+    output logic                     o_sad_valid,
+    output fst_blk_t                 o_sad_cur,
+    output fst_blk_t                 o_sad_cand,
+    output fst_sad_tag_t             o_sad_tag,
+    input  logic                     i_sad_valid,
+    input  logic         [SAD_W-1:0] i_sad,
+    input  fst_sad_tag_t             i_sad_tag,
 
     // Statistics and temporal reads
     output logic         o_fld_req_valid,
@@ -115,8 +115,10 @@ module fst_me
       ctx_r <= i_est_ctx;
       cols_r <= BCOL_W'(i_est_ctx.cfg.width >> 4);
       rows_r <= BROW_W'((i_est_ctx.cfg.height + 12'd15) >> 4);
-      range_x_r <= (i_est_ctx.cfg.range_x > 7'(MAX_RANGE_X)) ? 7'(MAX_RANGE_X) : i_est_ctx.cfg.range_x;
-      range_y_r <= (i_est_ctx.cfg.range_y > 6'(MAX_RANGE_Y)) ? 7'(MAX_RANGE_Y) : 7'(i_est_ctx.cfg.range_y);
+      range_x_r <= (i_est_ctx.cfg.range_x > 7'(MAX_RANGE_X)) ? 7'(MAX_RANGE_X)
+          : i_est_ctx.cfg.range_x;
+      range_y_r <= (i_est_ctx.cfg.range_y > 6'(MAX_RANGE_Y)) ? 7'(MAX_RANGE_Y)
+          : 7'(i_est_ctx.cfg.range_y);
     end
     if (state_r == T_SETUP) begin
       main_cnt_r <= BLOCK_CAND_W'((5'({grid_x, 1'b1})) * (5'({grid_y, 1'b1})));
@@ -167,10 +169,10 @@ module fst_me
           end
         end
         T_SETUP: begin
-          state_r <= T_RUN;
-          start_r <= 1'b1;
+          state_r   <= T_RUN;
+          start_r   <= 1'b1;
           cur_row_r <= '0;
-          settle_r <= 2'(SETTLE);
+          settle_r  <= 2'(SETTLE);
         end
         T_RUN: begin
           if (row_next) begin
@@ -407,13 +409,25 @@ module fst_me
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_vec_valid |-> BIDIR_EN || o_vec.field == FIELD_FWD);
   a_vec_range_x :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_vec_valid |-> $signed(o_vec.vx) <= $signed({1'b0, range_x_r})
-      && $signed(o_vec.vx) >= -$signed({1'b0, range_x_r}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_vec_valid |-> $signed(
+      o_vec.vx
+  ) <= $signed(
+      {1'b0, range_x_r}
+  ) && $signed(
+      o_vec.vx
+  ) >= -$signed(
+      {1'b0, range_x_r}
+  ));
   a_vec_range_y :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_vec_valid |-> $signed(o_vec.vy) <= $signed({1'b0, range_y_r})
-      && $signed(o_vec.vy) >= -$signed({1'b0, range_y_r}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_vec_valid |-> $signed(
+      o_vec.vy
+  ) <= $signed(
+      {1'b0, range_y_r}
+  ) && $signed(
+      o_vec.vy
+  ) >= -$signed(
+      {1'b0, range_y_r}
+  ));
   a_release_in_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_swin_row_release |-> state_r == T_RUN);
 `endif

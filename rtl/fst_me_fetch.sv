@@ -36,9 +36,9 @@ module fst_me_fetch
 
     // Block reads of each field, data one cycle later
     input  logic      [NUM_FIELDS-1:0] i_rd,
-    input  logic      [    BCOL_W-1:0] i_rd_col [NUM_FIELDS],
+    input  logic      [    BCOL_W-1:0] i_rd_col  [NUM_FIELDS],
     input  logic                       i_rd_par,
-    output logic      [          15:0] o_stat   [NUM_FIELDS],
+    output logic      [          15:0] o_stat    [NUM_FIELDS],
     output fst_ofs2_t                  o_temporal[NUM_FIELDS],
 
     output logic o_err,

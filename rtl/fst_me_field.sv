@@ -15,21 +15,21 @@ module fst_me_field
     input logic i_rst_n,
 
     // Pair settings, held by the caller while the pair runs
-    input logic                   i_start,
-    input logic [     BCOL_W-1:0] i_cols,
-    input logic [     BROW_W-1:0] i_rows,
-    input logic [      OFS_W-2:0] i_half_x,
-    input logic [      OFS_W-2:0] i_half_y,
-    input logic [      OFS_W-2:0] i_range_x,
-    input logic [      OFS_W-2:0] i_range_y,
-    input logic [            3:0] i_grid_x,
-    input logic [            3:0] i_grid_y,
+    input logic                    i_start,
+    input logic [      BCOL_W-1:0] i_cols,
+    input logic [      BROW_W-1:0] i_rows,
+    input logic [       OFS_W-2:0] i_half_x,
+    input logic [       OFS_W-2:0] i_half_y,
+    input logic [       OFS_W-2:0] i_range_x,
+    input logic [       OFS_W-2:0] i_range_y,
+    input logic [             3:0] i_grid_x,
+    input logic [             3:0] i_grid_y,
     input logic [BLOCK_CAND_W-1:0] i_main_cnt,
-    input logic [   BUDGET_W-1:0] i_lim_main,
-    input logic [   BUDGET_W-1:0] i_lim_step,
-    input logic [   BUDGET_W-1:0] i_acc_row_start,
-    input logic [           15:0] i_tau,
-    input logic                   i_temporal_valid,
+    input logic [    BUDGET_W-1:0] i_lim_main,
+    input logic [    BUDGET_W-1:0] i_lim_step,
+    input logic [    BUDGET_W-1:0] i_acc_row_start,
+    input logic [            15:0] i_tau,
+    input logic                    i_temporal_valid,
 
     // Row control
     input  logic [BROW_W-1:0] i_row,
@@ -38,10 +38,10 @@ module fst_me_field
     input  logic              i_row_next,
 
     // Block statistics and temporal vector, one cycle after the read
-    output logic              o_blk_rd,
-    output logic [BCOL_W-1:0] o_blk_col,
-    input  logic [      15:0] i_blk_stat,
-    input  fst_ofs2_t         i_blk_temporal,
+    output logic                   o_blk_rd,
+    output logic      [BCOL_W-1:0] o_blk_col,
+    input  logic      [      15:0] i_blk_stat,
+    input  fst_ofs2_t              i_blk_temporal,
 
     // Operations to the issue arbiter
     output logic    o_op_valid,
@@ -71,12 +71,48 @@ module fst_me_field
   localparam fst_plane_e REF_PLANE = (FIELD == FIELD_FWD) ? PLANE_B : PLANE_A;
 
   // Step and refinement directions, in evaluation order
-  localparam logic signed [1:0] DIR_X[NUM_DIR] = '{-2'sd1, 2'sd0, 2'sd1, -2'sd1, 2'sd1, -2'sd1, 2'sd0, 2'sd1};
-  localparam logic signed [1:0] DIR_Y[NUM_DIR] = '{-2'sd1, -2'sd1, -2'sd1, 2'sd0, 2'sd0, 2'sd1, 2'sd1, 2'sd1};
+  localparam logic signed [1:0] DIR_X[NUM_DIR] = '{
+      -2'sd1,
+      2'sd0,
+      2'sd1,
+      -2'sd1,
+      2'sd1,
+      -2'sd1,
+      2'sd0,
+      2'sd1
+  };
+  localparam logic signed [1:0] DIR_Y[NUM_DIR] = '{
+      -2'sd1,
+      -2'sd1,
+      -2'sd1,
+      2'sd0,
+      2'sd0,
+      2'sd1,
+      2'sd1,
+      2'sd1
+  };
 
   // Update offsets, picked by (bx + 2 by) mod 8
-  localparam logic signed [2:0] UPD_X[8] = '{3'sd1, 3'sd0, -3'sd1, 3'sd0, 3'sd2, -3'sd2, 3'sd1, -3'sd1};
-  localparam logic signed [2:0] UPD_Y[8] = '{3'sd0, 3'sd1, 3'sd0, -3'sd1, 3'sd1, -3'sd1, -3'sd2, 3'sd2};
+  localparam logic signed [2:0] UPD_X[8] = '{
+      3'sd1,
+      3'sd0,
+      -3'sd1,
+      3'sd0,
+      3'sd2,
+      -3'sd2,
+      3'sd1,
+      -3'sd1
+  };
+  localparam logic signed [2:0] UPD_Y[8] = '{
+      3'sd0,
+      3'sd1,
+      3'sd0,
+      -3'sd1,
+      3'sd1,
+      -3'sd1,
+      -3'sd2,
+      3'sd2
+  };
 
   typedef enum logic [3:0] {
     S_IDLE,
@@ -176,7 +212,7 @@ module fst_me_field
     half_vec.y = clamp_ofs((OFS_W + 1)'(center_full.y) + (OFS_W + 1)'(DIR_Y[dir_k]), i_range_y);
 
     case (round_r)
-      ROUND_PRED: cand_ofs = pred_r[3'(k_r - 4'd1)];
+      ROUND_PRED: cand_ofs = pred_r[3'(k_r-4'd1)];
       ROUND_MAIN: begin
         cand_ofs.x = fst_ofs_t'(grid_i_r) <<< 3;
         cand_ofs.y = fst_ofs_t'(grid_j_r) <<< 3;
@@ -212,7 +248,7 @@ module fst_me_field
         o_op.kind = OP_REGION_TOP;
       end else if (k_r == 4'd1) begin
         o_op.kind = OP_REGION_BOTTOM;
-        op_line = 4'd8;
+        op_line   = 4'd8;
       end else begin
         o_op.kind = OP_HALF;
       end
@@ -281,8 +317,10 @@ module fst_me_field
       update_base = '0;
     end
     update_sel = 3'(bx_r + {by_r[1:0], 1'b0});
-    pred_nxt[6].x = clamp_ofs((OFS_W + 1)'(update_base.x) + (OFS_W + 1)'(UPD_X[update_sel]), i_half_x);
-    pred_nxt[6].y = clamp_ofs((OFS_W + 1)'(update_base.y) + (OFS_W + 1)'(UPD_Y[update_sel]), i_half_y);
+    pred_nxt[6].x =
+        clamp_ofs((OFS_W + 1)'(update_base.x) + (OFS_W + 1)'(UPD_X[update_sel]), i_half_x);
+    pred_nxt[6].y =
+        clamp_ofs((OFS_W + 1)'(update_base.y) + (OFS_W + 1)'(UPD_Y[update_sel]), i_half_y);
   end
 
   // Smallest neighbour SAD and the threshold, as a two-level tree
@@ -503,7 +541,7 @@ module fst_me_field
 
   // Raw vectors
   assign vec_push = lb_we;
-  assign vec_new = '{field: FIELD, vx: best_vec_r.x, vy: best_vec_r.y, sad: best_sad_r};
+  assign vec_new  = '{field: FIELD, vx: best_vec_r.x, vy: best_vec_r.y, sad: best_sad_r};
 
   fst_fifo #(
       .WIDTH($bits(fst_raw_vec_t)),
@@ -558,13 +596,25 @@ module fst_me_field
   a_row_cap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) row_cands_r <= row_cap);
   a_vec_in_range_x :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    vec_push |-> $signed(best_vec_r.x) <= $signed({1'b0, i_range_x})
-      && $signed(best_vec_r.x) >= -$signed({1'b0, i_range_x}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) vec_push |-> $signed(
+      best_vec_r.x
+  ) <= $signed(
+      {1'b0, i_range_x}
+  ) && $signed(
+      best_vec_r.x
+  ) >= -$signed(
+      {1'b0, i_range_x}
+  ));
   a_vec_in_range_y :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    vec_push |-> $signed(best_vec_r.y) <= $signed({1'b0, i_range_y})
-      && $signed(best_vec_r.y) >= -$signed({1'b0, i_range_y}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) vec_push |-> $signed(
+      best_vec_r.y
+  ) <= $signed(
+      {1'b0, i_range_y}
+  ) && $signed(
+      best_vec_r.y
+  ) >= -$signed(
+      {1'b0, i_range_y}
+  ));
   a_no_vec_after_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     vec_push |-> 32'(blocks_r) < 32'(i_cols) * 32'(i_rows));
@@ -575,10 +625,13 @@ module fst_me_field
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == S_IDLE);
   a_op_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_op_valid && !i_op_grant |=> o_op_valid && $stable(o_op));
+    o_op_valid && !i_op_grant |=> o_op_valid && $stable(
+      o_op
+  ));
   a_budget :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r == S_EMIT |-> 32'(acc_r) + 32'(blk_cands_r) <= 32'(row_cap) + 32'(MIN_BLOCK_CAND) * (32'(i_cols) - 32'(bx_r) - 1));
+    state_r == S_EMIT |-> 32'(acc_r) + 32'(blk_cands_r)
+      <= 32'(row_cap) + 32'(MIN_BLOCK_CAND) * (32'(i_cols) - 32'(bx_r) - 1));
 `endif
 
 endmodule

@@ -23,13 +23,13 @@ module fst_me_issue
     input  fst_swin_data_t i_swin_rd_data,
 
     // SAD array
-    output logic                           o_sad_valid,
-    output fst_blk_t                       o_sad_cur,
-    output fst_blk_t                       o_sad_cand,
-    output fst_sad_tag_t                   o_sad_tag,
-    input  logic                           i_sad_valid,
-    input  logic           [    SAD_W-1:0] i_sad,
-    input  fst_sad_tag_t                   i_sad_tag,
+    output logic                     o_sad_valid,
+    output fst_blk_t                 o_sad_cur,
+    output fst_blk_t                 o_sad_cand,
+    output fst_sad_tag_t             o_sad_tag,
+    input  logic                     i_sad_valid,
+    input  logic         [SAD_W-1:0] i_sad,
+    input  fst_sad_tag_t             i_sad_tag,
 
     // Results to the fields
     output logic          [NUM_FIELDS-1:0] o_res_valid,
@@ -162,7 +162,8 @@ module fst_me_issue
   fst_blk_t sad_cand_r;
   fst_sad_tag_t tag_r;
 
-  assign cand_now = data_stage.valid && (data_stage.op.kind == OP_CAND || data_stage.op.kind == OP_HALF);
+  assign cand_now = data_stage.valid
+      && (data_stage.op.kind == OP_CAND || data_stage.op.kind == OP_HALF);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -197,9 +198,9 @@ module fst_me_issue
   end
 
   assign o_sad_valid = sad_valid_r;
-  assign o_sad_cur = sad_cur_r;
-  assign o_sad_cand = sad_cand_r;
-  assign o_sad_tag = sad_tag_r;
+  assign o_sad_cur   = sad_cur_r;
+  assign o_sad_cand  = sad_cand_r;
+  assign o_sad_tag   = sad_tag_r;
 
   // Candidates in the array, oldest first
   pending_t pend_in;

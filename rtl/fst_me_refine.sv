@@ -63,12 +63,12 @@ module fst_me_refine
     return LUMA_W'(sum >> 1);
   endfunction
 
-  function automatic logic [LUMA_W-1:0] average4(input logic [LUMA_W-1:0] a,
-                                                 input logic [LUMA_W-1:0] b,
-                                                 input logic [LUMA_W-1:0] c,
-                                                 input logic [LUMA_W-1:0] d);
+  function automatic logic [LUMA_W-1:0] average4(
+      input logic [LUMA_W-1:0] a, input logic [LUMA_W-1:0] b, input logic [LUMA_W-1:0] c,
+      input logic [LUMA_W-1:0] d);
     logic [LUMA_W+1:0] sum;
-    sum = (LUMA_W + 2)'(a) + (LUMA_W + 2)'(b) + (LUMA_W + 2)'(c) + (LUMA_W + 2)'(d) + (LUMA_W + 2)'(2);
+    sum = (LUMA_W + 2)'(a) + (LUMA_W + 2)'(b) + (LUMA_W + 2)'(c) + (LUMA_W + 2)'(d)
+        + (LUMA_W + 2)'(2);
     return LUMA_W'(sum >> 2);
   endfunction
 
@@ -80,8 +80,7 @@ module fst_me_refine
         })
           2'b01: o_cand[BLK*j+i] = average2(taps[j][i], taps[j][i+1]);
           2'b10: o_cand[BLK*j+i] = average2(taps[j][i], taps[j+1][i]);
-          2'b11:
-          o_cand[BLK*j+i] = average4(taps[j][i], taps[j][i+1], taps[j+1][i], taps[j+1][i+1]);
+          2'b11: o_cand[BLK*j+i] = average4(taps[j][i], taps[j][i+1], taps[j+1][i], taps[j+1][i+1]);
           default: o_cand[BLK*j+i] = taps[j][i];
         endcase
       end
