@@ -232,6 +232,42 @@ unsigned int fst_model_plan_pixel(const unsigned int *frame_a, const unsigned in
 int fst_model_out_block(unsigned int number, int bx, int by, int *vx, int *vy, int *mode,
                         int *side, int *substitute);
 
+/* Motion estimation and post-processing */
+
+/* Paths a block can take, as returned by fst_model_me_path */
+#define FST_PATH_STATIC 0
+#define FST_PATH_PREDICTORS 1
+#define FST_PATH_STEP 2
+#define FST_PATH_MAIN 3
+
+/* Estimates and post-processes one pair from the memory image: luma planes of A and B at
+ * a_plane and b_plane with the given pitch in bytes, B's block statistics at bstat (pitch
+ * bstat_pitch), and, when prev_valid, the previous pair's final forward and backward records
+ * at prev_fwd and prev_bwd (pitch field_pitch). width, height, range_x, range_y and
+ * me_thresh are the descriptor settings of B (ranges above 96 and 48 act as 96 and 48).
+ * pair_bad only sets bit 0 of pair word 0. Without bidir_en only the forward field is
+ * computed and prev_bwd is not read. The result is kept for the queries below until the next
+ * call. Returns FST_OK, or FST_UNKNOWN for bad arguments. */
+int fst_model_me_pair(unsigned int a_plane, unsigned int b_plane, int pitch, unsigned int bstat,
+                      int bstat_pitch, int prev_valid, unsigned int prev_fwd,
+                      unsigned int prev_bwd, int field_pitch, int width, int height, int range_x,
+                      int range_y, int me_thresh, int bidir_en, int pair_bad);
+
+/* Raw estimator output of block (bx, by) of field 0 (forward) or 1 (backward): vector in
+ * full-resolution pixels and its SAD. FST_OK, or FST_UNKNOWN outside the last pair. */
+int fst_model_me_raw(int field, int bx, int by, int *vx, int *vy, int *sad);
+
+/* Final 32-bit field record of block (bx, by), 0 outside the last pair. */
+unsigned int fst_model_me_record(int field, int bx, int by);
+
+/* Pair record word k (0 to 15) of the last pair. */
+unsigned int fst_model_me_pair_word(int k);
+
+/* Candidates evaluated by field in block row by (-1 outside the last pair), and the path of
+ * block (bx, by) (FST_PATH_*, -1 outside). */
+int fst_model_me_row_candidates(int field, int by);
+int fst_model_me_path(int field, int bx, int by);
+
 #ifdef __cplusplus
 }
 #endif

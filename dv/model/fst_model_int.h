@@ -45,6 +45,8 @@
 #define REG_CYCLE_COUNT 0x140u
 #define REG_RD_BYTES_INGEST 0x150u
 #define REG_RD_BYTES_PREV 0x154u
+#define REG_RD_BYTES_SWIN 0x158u
+#define REG_RD_BYTES_FIELD 0x15Cu
 #define REG_WR_BYTES 0x160u
 #define REG_FRAME_STAT 0x180u
 #define REG_FRAME_SAD 0x184u
@@ -131,6 +133,45 @@ typedef struct {
 /* Pair record bits */
 #define PAIR_BAD 0x1u
 #define PAIR_FIELD_VALID 0x2u
+
+/* Estimator and post-processor output of one block of one field */
+typedef struct {
+  int vx;
+  int vy;
+  int sad;
+  int path;
+} fst_me_vec_t;
+
+/* Inputs of one pair estimation. prev is NULL without a valid previous field set, and
+ * prev[1] may be NULL without BIDIR_EN. */
+typedef struct {
+  const uint8_t *plane[2];
+  size_t plane_pitch;
+  const uint16_t *bstat;
+  size_t bstat_pitch;
+  const uint32_t *prev[2];
+  size_t prev_pitch;
+  int width;
+  int height;
+  int range_x;
+  int range_y;
+  int me_thresh;
+  int bidir_en;
+} fst_me_input_t;
+
+/* Raw and final fields of one pair, field 0 forward and 1 backward */
+typedef struct {
+  int width;
+  int height;
+  int cols;
+  int rows;
+  int bidir_en;
+  fst_me_vec_t *raw[2];
+  uint32_t *row_candidates[2];
+  uint32_t *record[2];
+  uint32_t unreliable;
+  uint32_t confidence_sum;
+} fst_me_result_t;
 
 /* Projection plan of one pair at one phase */
 typedef struct {
@@ -325,6 +366,18 @@ uint32_t fst_out_source(const fst_out_rec_t *rec, int index, int x, int y, int *
 uint32_t fst_interp_pixel(const unsigned int *frame_a, const unsigned int *frame_b, int width,
                           int height, const fst_block_plan_t *plan, uint32_t alpha, int cmf_en,
                           int x, int y);
+
+/* motion estimation and post-processing */
+fst_me_result_t *fst_me_estimate(const fst_me_input_t *input);
+void fst_me_free(fst_me_result_t *result);
+void fst_vpp_run(fst_me_result_t *result);
+void fst_me_reset(void);
+int fst_me_check_write(uint32_t addr, int slot, uint32_t offset, const uint32_t *line16,
+                       uint32_t *expect16);
+int fst_me_read_error(int id, int slot, uint32_t offset);
+void fst_me_write_error(int slot, uint32_t offset);
+int fst_me_traffic(int index, uint32_t *swin, uint32_t *writes);
+int fst_me_open(void);
 
 /* projection planner */
 fst_plan_t *fst_plan_build(const uint32_t *forward, const uint32_t *backward, size_t pitch_words,
