@@ -54,7 +54,7 @@ module fst_sad_array
   // Each level loads from the one before it, so the clock must run while a candidate is at
   // the input or in any level short of the output.
   assign gate_en  = i_valid || (|valid_r[SAD_LAT-1:1]) || !i_gate_en;
-  assign o_clk_en = gate_en;
+  assign o_clk_en = gate_en || i_test_mode;
 
   fst_clkgate u_clkgate (
       .i_clk    (i_clk),
