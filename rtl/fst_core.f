@@ -43,4 +43,8 @@ rtl/fst_swin_load.sv
 rtl/fst_swin_read.sv
 rtl/fst_swin.sv
 rtl/fst_sad_array.sv
+rtl/fst_vpp_ring.sv
+rtl/fst_vpp_median.sv
+rtl/fst_vpp_check.sv
+rtl/fst_vpp.sv
 rtl/fst_frc_top.sv

@@ -1,0 +1,285 @@
+// 3x3 vector median of one field under the L1 distance, one window per cycle. Columns of
+// three raw vectors stream in from left to right, and the window's nine cost sums are built
+// from per-column partial sums. Only the 21 distances of the newest column (to the two
+// columns before it and within itself) are computed, and the partial sums of the two older
+// column pairs are those of the previous cycles, kept in delay registers.
+module fst_vpp_median
+  import fst_pkg::*;
+  import fst_me_pkg::*;
+#(
+    localparam int unsigned COLUMN_ROWS = 3
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Columns, top row first
+    input logic                         i_valid,
+    input logic                         i_emit,
+    input logic       [     BCOL_W-1:0] i_col,
+    input fst_vcomp_t [COLUMN_ROWS-1:0] i_vx,
+    input fst_vcomp_t [COLUMN_ROWS-1:0] i_vy,
+
+    // Median of the window centred one column back
+    output logic                    o_valid,
+    output logic       [BCOL_W-1:0] o_col,
+    output fst_vcomp_t              o_vx,
+    output fst_vcomp_t              o_vy,
+    output logic                    o_busy
+);
+
+  localparam int unsigned WINDOW = COLUMN_ROWS * COLUMN_ROWS;
+  localparam int unsigned COMP_W = VEC_W + 1;
+  localparam int unsigned DIST_W = VEC_W + 1;
+  localparam int unsigned SUM_W = DIST_W + 2;
+  localparam int unsigned COST_W = SUM_W + 2;
+  localparam int unsigned NUM_PAIRS = 3;
+
+  // Window columns
+  localparam int unsigned LEFT = 0;
+  localparam int unsigned CENTER = 1;
+  localparam int unsigned RIGHT = 2;
+
+  typedef struct packed {
+    fst_vcomp_t vx;
+    fst_vcomp_t vy;
+  } vec_t;
+
+  typedef vec_t [COLUMN_ROWS-1:0] column_t;
+
+  typedef struct packed {
+    logic [COST_W-1:0] cost;
+    vec_t vec;
+  } cand_t;
+
+  typedef logic [VEC_W-1:0] mag_t;
+  typedef logic [SUM_W-1:0] sum_t;
+
+  function automatic mag_t abs_diff(input fst_vcomp_t a, input fst_vcomp_t b);
+    logic signed [COMP_W-1:0] diff;
+    diff = COMP_W'(a) - COMP_W'(b);
+    return diff[COMP_W-1] ? mag_t'(-diff) : mag_t'(diff);
+  endfunction
+
+  function automatic logic [DIST_W-1:0] l1_dist(input mag_t dx, input mag_t dy);
+    return DIST_W'(dx) + DIST_W'(dy);
+  endfunction
+
+  // Later candidates win only when strictly cheaper, so the lower window index keeps a tie
+  function automatic cand_t pick(input cand_t early, input cand_t late);
+    return (late.cost < early.cost) ? late : early;
+  endfunction
+
+  // Column delay line
+  logic valid1_r;
+  logic emit1_r;
+  logic [BCOL_W-1:0] col1_r;
+  column_t [RIGHT:LEFT] win1_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      for (int r = 0; r < COLUMN_ROWS; r++) begin
+        win1_r[RIGHT][r].vx <= i_vx[r];
+        win1_r[RIGHT][r].vy <= i_vy[r];
+      end
+      win1_r[CENTER] <= win1_r[RIGHT];
+      win1_r[LEFT] <= win1_r[CENTER];
+      col1_r <= i_col;
+    end
+  end
+
+  // New distances as component magnitudes: center to right (near), left to right (far) and
+  // within the right column
+  logic valid2_r;
+  logic emit2_r;
+  logic [BCOL_W-1:0] col2_r;
+  column_t [RIGHT:LEFT] win2_r;
+  mag_t [COLUMN_ROWS-1:0][COLUMN_ROWS-1:0] near_x_r;
+  mag_t [COLUMN_ROWS-1:0][COLUMN_ROWS-1:0] near_y_r;
+  mag_t [COLUMN_ROWS-1:0][COLUMN_ROWS-1:0] far_x_r;
+  mag_t [COLUMN_ROWS-1:0][COLUMN_ROWS-1:0] far_y_r;
+  mag_t [NUM_PAIRS-1:0] self_x_r;
+  mag_t [NUM_PAIRS-1:0] self_y_r;
+
+  always_ff @(posedge i_clk) begin
+    if (valid1_r) begin
+      for (int i = 0; i < COLUMN_ROWS; i++) begin
+        for (int j = 0; j < COLUMN_ROWS; j++) begin
+          near_x_r[i][j] <= abs_diff(win1_r[CENTER][i].vx, win1_r[RIGHT][j].vx);
+          near_y_r[i][j] <= abs_diff(win1_r[CENTER][i].vy, win1_r[RIGHT][j].vy);
+          far_x_r[i][j]  <= abs_diff(win1_r[LEFT][i].vx, win1_r[RIGHT][j].vx);
+          far_y_r[i][j]  <= abs_diff(win1_r[LEFT][i].vy, win1_r[RIGHT][j].vy);
+        end
+      end
+      self_x_r[0] <= abs_diff(win1_r[RIGHT][0].vx, win1_r[RIGHT][1].vx);
+      self_y_r[0] <= abs_diff(win1_r[RIGHT][0].vy, win1_r[RIGHT][1].vy);
+      self_x_r[1] <= abs_diff(win1_r[RIGHT][0].vx, win1_r[RIGHT][2].vx);
+      self_y_r[1] <= abs_diff(win1_r[RIGHT][0].vy, win1_r[RIGHT][2].vy);
+      self_x_r[2] <= abs_diff(win1_r[RIGHT][1].vx, win1_r[RIGHT][2].vx);
+      self_y_r[2] <= abs_diff(win1_r[RIGHT][1].vy, win1_r[RIGHT][2].vy);
+      win2_r <= win1_r;
+      col2_r <= col1_r;
+      emit2_r <= emit1_r;
+    end
+  end
+
+  // Column partial sums. Row sums of the near matrix belong to the center vectors and its
+  // column sums to the right vectors, likewise for the far matrix with the left vectors.
+  logic [COLUMN_ROWS-1:0][COLUMN_ROWS-1:0][DIST_W-1:0] near_dist;
+  logic [COLUMN_ROWS-1:0][COLUMN_ROWS-1:0][DIST_W-1:0] far_dist;
+  logic [NUM_PAIRS-1:0][DIST_W-1:0] self_dist;
+
+  always_comb begin
+    for (int i = 0; i < COLUMN_ROWS; i++) begin
+      for (int j = 0; j < COLUMN_ROWS; j++) begin
+        near_dist[i][j] = l1_dist(near_x_r[i][j], near_y_r[i][j]);
+        far_dist[i][j]  = l1_dist(far_x_r[i][j], far_y_r[i][j]);
+      end
+    end
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      self_dist[p] = l1_dist(self_x_r[p], self_y_r[p]);
+    end
+  end
+
+  logic valid3_r;
+  logic emit3_r;
+  logic [BCOL_W-1:0] col3_r;
+  column_t [RIGHT:LEFT] win3_r;
+  sum_t [COLUMN_ROWS-1:0] near_row_r;
+  sum_t [COLUMN_ROWS-1:0] near_col_r;
+  sum_t [COLUMN_ROWS-1:0] far_row_r;
+  sum_t [COLUMN_ROWS-1:0] far_col_r;
+  sum_t [COLUMN_ROWS-1:0] self_r;
+  sum_t [COLUMN_ROWS-1:0] near_row_prev_r;
+  sum_t [COLUMN_ROWS-1:0] near_col_prev_r;
+  sum_t [COLUMN_ROWS-1:0] self_prev_r;
+  sum_t [COLUMN_ROWS-1:0] self_prev2_r;
+
+  always_ff @(posedge i_clk) begin
+    if (valid2_r) begin
+      for (int i = 0; i < COLUMN_ROWS; i++) begin
+        near_row_r[i] <= sum_t'(near_dist[i][0]) + sum_t'(near_dist[i][1])
+            + sum_t'(near_dist[i][2]);
+        near_col_r[i] <= sum_t'(near_dist[0][i]) + sum_t'(near_dist[1][i])
+            + sum_t'(near_dist[2][i]);
+        far_row_r[i] <= sum_t'(far_dist[i][0]) + sum_t'(far_dist[i][1]) + sum_t'(far_dist[i][2]);
+        far_col_r[i] <= sum_t'(far_dist[0][i]) + sum_t'(far_dist[1][i]) + sum_t'(far_dist[2][i]);
+      end
+      self_r[0] <= sum_t'(self_dist[0]) + sum_t'(self_dist[1]);
+      self_r[1] <= sum_t'(self_dist[0]) + sum_t'(self_dist[2]);
+      self_r[2] <= sum_t'(self_dist[1]) + sum_t'(self_dist[2]);
+
+      // Reused sums, one and two columns back
+      near_row_prev_r <= near_row_r;
+      near_col_prev_r <= near_col_r;
+      self_prev_r <= self_r;
+      self_prev2_r <= self_prev_r;
+
+      win3_r <= win2_r;
+      col3_r <= col2_r;
+      emit3_r <= emit2_r;
+    end
+  end
+
+  // Window costs, in window order: center, then the top, middle and bottom rows left to right
+  cand_t [WINDOW-1:0] cost;
+
+  function automatic logic [COST_W-1:0] total(input sum_t a, input sum_t b, input sum_t c);
+    return COST_W'(a) + COST_W'(b) + COST_W'(c);
+  endfunction
+
+  always_comb begin
+    cost[0].cost = total(near_col_prev_r[1], self_prev_r[1], near_row_r[1]);
+    cost[0].vec  = win3_r[CENTER][1];
+    cost[1].cost = total(self_prev2_r[0], near_row_prev_r[0], far_row_r[0]);
+    cost[1].vec  = win3_r[LEFT][0];
+    cost[2].cost = total(near_col_prev_r[0], self_prev_r[0], near_row_r[0]);
+    cost[2].vec  = win3_r[CENTER][0];
+    cost[3].cost = total(far_col_r[0], near_col_r[0], self_r[0]);
+    cost[3].vec  = win3_r[RIGHT][0];
+    cost[4].cost = total(self_prev2_r[1], near_row_prev_r[1], far_row_r[1]);
+    cost[4].vec  = win3_r[LEFT][1];
+    cost[5].cost = total(far_col_r[1], near_col_r[1], self_r[1]);
+    cost[5].vec  = win3_r[RIGHT][1];
+    cost[6].cost = total(self_prev2_r[2], near_row_prev_r[2], far_row_r[2]);
+    cost[6].vec  = win3_r[LEFT][2];
+    cost[7].cost = total(near_col_prev_r[2], self_prev_r[2], near_row_r[2]);
+    cost[7].vec  = win3_r[CENTER][2];
+    cost[8].cost = total(far_col_r[2], near_col_r[2], self_r[2]);
+    cost[8].vec  = win3_r[RIGHT][2];
+  end
+
+  logic valid4_r;
+  logic [BCOL_W-1:0] col4_r;
+  cand_t [WINDOW-1:0] cand4_r;
+
+  always_ff @(posedge i_clk) begin
+    if (valid3_r) begin
+      cand4_r <= cost;
+      col4_r  <= col3_r;
+    end
+  end
+
+  // Argmin, first two levels
+  logic valid5_r;
+  logic [BCOL_W-1:0] col5_r;
+  cand_t [2:0] cand5_r;
+
+  always_ff @(posedge i_clk) begin
+    if (valid4_r) begin
+      cand5_r[0] <= pick(pick(cand4_r[0], cand4_r[1]), pick(cand4_r[2], cand4_r[3]));
+      cand5_r[1] <= pick(pick(cand4_r[4], cand4_r[5]), pick(cand4_r[6], cand4_r[7]));
+      cand5_r[2] <= cand4_r[8];
+      col5_r <= col4_r;
+    end
+  end
+
+  // Argmin, last two levels
+  cand_t first_eight;
+  vec_t  median;
+
+  assign first_eight = pick(cand5_r[0], cand5_r[1]);
+  assign median = (cand5_r[2].cost < first_eight.cost) ? cand5_r[2].vec : first_eight.vec;
+
+  always_ff @(posedge i_clk) begin
+    if (valid5_r) begin
+      o_vx  <= median.vx;
+      o_vy  <= median.vy;
+      o_col <= col5_r;
+    end
+  end
+
+  // Stage valids; only emitted windows go past the cost stage
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid1_r <= 1'b0;
+      valid2_r <= 1'b0;
+      valid3_r <= 1'b0;
+      valid4_r <= 1'b0;
+      valid5_r <= 1'b0;
+      o_valid  <= 1'b0;
+      emit1_r  <= 1'b0;
+    end else begin
+      valid1_r <= i_valid;
+      valid2_r <= valid1_r;
+      valid3_r <= valid2_r;
+      valid4_r <= valid3_r && emit3_r;
+      valid5_r <= valid4_r;
+      o_valid  <= valid5_r;
+      if (i_valid) begin
+        emit1_r <= i_emit;
+      end
+    end
+  end
+
+  assign o_busy = valid1_r || valid2_r || valid3_r || valid4_r || valid5_r || o_valid;
+
+`ifndef SYNTHESIS
+  a_out_stream :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && $past(
+      o_valid
+  ) |-> o_col == $past(
+      o_col
+  ) + 1'b1);
+`endif
+
+endmodule
