@@ -1037,7 +1037,8 @@ Estimation traffic
 ~~~~~~~~~~~~~~~~~~
 
 For each block row the estimator reads B's block statistics row and, with a valid previous
-field, the temporal rows of A's forward and backward fields, all on ID 7. The search window
+field, the temporal rows of A's forward and backward fields (the forward row alone without
+``BIDIR_EN``), all on ID 7. A beat that returns an error is taken as zero. The search window
 reads both luma planes once per pair on ID 6, each line in whole 64-byte reads up to the row
 pitch, and never reads a line outside the plane. The estimation of a pair therefore reads
 about 0.5 bytes per input pixel and writes about 0.03.
