@@ -47,7 +47,6 @@ module fst_swin
   localparam int unsigned RAM_DEPTH = LINES_PER_BANK * PAIRS_PER_LINE;
   localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
   localparam int unsigned LINE_CNT_W = $clog2(MAX_HEIGHT / 2 + 2 * WIN_LINES);
-  localparam int unsigned ODD = 1;
 
   typedef logic [LINE_CNT_W-1:0] line_t;
 
@@ -123,7 +122,7 @@ module fst_swin
   logic wr_valid;
   fst_plane_e wr_plane;
   logic [2:0] wr_bank;
-  logic [RAM_ADDR_W-1:0] wr_addr;
+  logic [NUM_BANKS-1:0][RAM_ADDR_W-1:0] wr_addr;
   logic [AXI_DATA_W-1:0] wr_data;
   line_t wr_line;
   logic load_idle;
@@ -174,8 +173,7 @@ module fst_swin
 
   // Read pipeline
   logic [1:0] ram_re;
-  logic [NUM_BANKS-1:0][RAM_ADDR_W-1:0] even_addr;
-  logic [NUM_BANKS-1:0][RAM_ADDR_W-1:0] odd_addr;
+  logic [1:0][NUM_BANKS-1:0][1:0][RAM_ADDR_W-1:0] ram_addr;
   logic [1:0][NUM_BANKS-1:0][1:0][WORD_W-1:0] ram_rdata;
 
   fst_swin_read #(
@@ -191,8 +189,7 @@ module fst_swin
       .o_rd_valid (o_rd_valid),
       .o_rd_data  (o_rd_data),
       .o_ram_re   (ram_re),
-      .o_even_addr(even_addr),
-      .o_odd_addr (odd_addr),
+      .o_ram_addr (ram_addr),
       .i_ram_rdata(ram_rdata),
       .o_active   (read_active)
   );
@@ -211,10 +208,10 @@ module fst_swin
         ) u_ram (
             .i_clk  (bank_clk),
             .i_we   (write),
-            .i_waddr(wr_addr),
+            .i_waddr(wr_addr[b]),
             .i_wdata(wr_data[WORD_W*h+:WORD_W]),
             .i_re   (ram_re[p]),
-            .i_raddr((h == ODD) ? odd_addr[b] : even_addr[b]),
+            .i_raddr(ram_addr[p][b][h]),
             .o_rdata(ram_rdata[p][b][h])
         );
       end

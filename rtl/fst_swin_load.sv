@@ -34,12 +34,12 @@ module fst_swin_load
     input  fst_rd_resp_t i_resp,
 
     // Bank writes, one 32-byte beat per cycle
-    output logic                        o_wr_valid,
-    output fst_plane_e                  o_wr_plane,
-    output logic       [           2:0] o_wr_bank,
-    output logic       [RAM_ADDR_W-1:0] o_wr_addr,
-    output logic       [AXI_DATA_W-1:0] o_wr_data,
-    output logic       [LINE_CNT_W-1:0] o_wr_line,
+    output logic                                        o_wr_valid,
+    output fst_plane_e                                  o_wr_plane,
+    output logic       [           2:0]                 o_wr_bank,
+    output logic       [           7:0][RAM_ADDR_W-1:0] o_wr_addr,
+    output logic       [AXI_DATA_W-1:0]                 o_wr_data,
+    output logic       [LINE_CNT_W-1:0]                 o_wr_line,
 
     output logic [LINE_CNT_W-1:0] o_loaded,
     output logic                  o_err,
@@ -206,9 +206,17 @@ module fst_swin_load
     if (i_resp_valid) begin
       o_wr_plane <= resp_plane_r;
       o_wr_bank  <= resp_line_r[2:0];
-      o_wr_addr  <= slot_base(resp_line_r[5:3]) + RAM_ADDR_W'(resp_chunk_r);
       o_wr_data  <= i_resp.err ? '0 : i_resp.data;
       o_wr_line  <= resp_line_r;
+    end
+  end
+
+  // One address copy per bank, so that each drives only its own RAMs
+  for (genvar b = 0; b < 8; b++) begin : g_wr_addr
+    always_ff @(posedge i_clk) begin
+      if (i_resp_valid && (resp_line_r[2:0] == 3'(b))) begin
+        o_wr_addr[b] <= slot_base(resp_line_r[5:3]) + RAM_ADDR_W'(resp_chunk_r);
+      end
     end
   end
 

@@ -1,7 +1,7 @@
 // Search-window read pipeline: one 8-line by 10-byte read per cycle, every pixel clamped.
-// The request is registered, then every bank of the plane is read once at the two 16-byte
-// words that hold the clamped run, and last each output byte is picked from its line's bank
-// by the low five bits of its clamped column.
+// The request is turned into bank addresses and registered, then every bank of the plane is
+// read once at the two 16-byte words that hold the clamped run, and last each output byte is
+// picked from its line's bank by the low five bits of its clamped column.
 module fst_swin_read
   import fst_pkg::*;
   import fst_me_pkg::*;
@@ -29,11 +29,10 @@ module fst_swin_read
     output logic           o_rd_valid,
     output fst_swin_data_t o_rd_data,
 
-    // Bank reads, even and odd word addresses per bank
-    output logic [          1:0]                                  o_ram_re,
-    output logic [NUM_BANKS-1:0][RAM_ADDR_W-1:0]                  o_even_addr,
-    output logic [NUM_BANKS-1:0][RAM_ADDR_W-1:0]                  o_odd_addr,
-    input  logic [          1:0][ NUM_BANKS-1:0][1:0][WORD_W-1:0] i_ram_rdata,
+    // Bank reads, an even and an odd word address per bank
+    output logic [1:0]                                     o_ram_re,
+    output logic [1:0][NUM_BANKS-1:0][1:0][RAM_ADDR_W-1:0] o_ram_addr,
+    input  logic [1:0][NUM_BANKS-1:0][1:0][    WORD_W-1:0] i_ram_rdata,
 
     output logic o_active
 );
@@ -77,14 +76,7 @@ module fst_swin_read
   assign o_rd_valid = valid_r[SWIN_RD_LAT];
   assign o_active   = i_rd_valid || (|valid_r[SWIN_RD_LAT-1:1]);
 
-  // Request register
-  fst_swin_req_t req_r;
-
-  always_ff @(posedge i_data_clk) begin
-    req_r <= i_rd_req;
-  end
-
-  // Clamped run and word pair
+  // Clamped run and word pair of the incoming request
   pos_t x_pos;
   pos_t y_pos;
   logic [5:0] run_ring;
@@ -93,8 +85,8 @@ module fst_swin_read
   logic [HALF_W-1:0] odd_half;
   logic [HALF_W-1:0] even_half;
 
-  assign x_pos = pos_t'(req_r.x);
-  assign y_pos = pos_t'(req_r.y);
+  assign x_pos = pos_t'(i_rd_req.x);
+  assign y_pos = pos_t'(i_rd_req.y);
   assign x_first = clamp_pos(x_pos, i_width2);
   assign word = WORD_IDX_W'(x_first >> 4);
   assign odd_half = HALF_W'(word >> 1);
@@ -117,31 +109,57 @@ module fst_swin_read
     end
   end
 
-  // Bank addresses: bank b holds the run line with residue b
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_addr
-    logic [2:0] slot;
+  // Request register
+  // Every bank address is registered next to its own RAM, so the read stage sees no fanout
+  // and only the requested plane's copies toggle.
+  logic [1:0] ram_re_r;
 
-    assign slot = run_ring[5:3] + 3'((b < int'(run_ring[2:0])) ? 1 : 0);
-    assign o_even_addr[b] = slot_base(slot) + RAM_ADDR_W'(even_half);
-    assign o_odd_addr[b] = slot_base(slot) + RAM_ADDR_W'(odd_half);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ram_re_r <= '0;
+    end else begin
+      ram_re_r[PLANE_A] <= i_rd_valid && (i_rd_req.plane == PLANE_A);
+      ram_re_r[PLANE_B] <= i_rd_valid && (i_rd_req.plane == PLANE_B);
+    end
   end
 
-  assign o_ram_re[PLANE_A] = valid_r[1] && (req_r.plane == PLANE_A);
-  assign o_ram_re[PLANE_B] = valid_r[1] && (req_r.plane == PLANE_B);
+  assign o_ram_re = ram_re_r;
 
-  // Byte and bank selects alongside the bank read
+  for (genvar p = 0; p < 2; p++) begin : g_plane_addr
+    for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_addr
+      logic [2:0] slot;
+
+      // Bank b holds the run line with residue b
+      assign slot = run_ring[5:3] + 3'((b < int'(run_ring[2:0])) ? 1 : 0);
+
+      always_ff @(posedge i_data_clk) begin
+        if (i_rd_valid && (i_rd_req.plane == fst_plane_e'(p))) begin
+          o_ram_addr[p][b][EVEN] <= slot_base(slot) + RAM_ADDR_W'(even_half);
+          o_ram_addr[p][b][ODD]  <= slot_base(slot) + RAM_ADDR_W'(odd_half);
+        end
+      end
+    end
+  end
+
+  // Byte and bank selects, carried alongside the bank read
   logic [REGION-1:0][4:0] byte_sel_r;
   logic [BLK-1:0][2:0] line_bank_r;
   fst_plane_e plane_r;
+  logic [REGION-1:0][4:0] byte_sel_s2_r;
+  logic [BLK-1:0][2:0] line_bank_s2_r;
+  fst_plane_e plane_s2_r;
 
   always_ff @(posedge i_data_clk) begin
-    plane_r <= req_r.plane;
+    plane_r <= i_rd_req.plane;
     for (int i = 0; i < REGION; i++) begin
       byte_sel_r[i] <= 5'(clamp_pos(x_pos + pos_t'(i), i_width2));
     end
     for (int j = 0; j < BLK; j++) begin
       line_bank_r[j] <= 3'(clamp_pos(y_pos + pos_t'(j), i_height2));
     end
+    plane_s2_r <= plane_r;
+    byte_sel_s2_r <= byte_sel_r;
+    line_bank_s2_r <= line_bank_r;
   end
 
   // Byte select per bank, then bank select per line
@@ -151,16 +169,16 @@ module fst_swin_read
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_bytes
     logic [2*WORD_W-1:0] pair;
 
-    assign pair = {i_ram_rdata[plane_r][b][ODD], i_ram_rdata[plane_r][b][EVEN]};
+    assign pair = {i_ram_rdata[plane_s2_r][b][ODD], i_ram_rdata[plane_s2_r][b][EVEN]};
 
     for (genvar i = 0; i < REGION; i++) begin : g_byte
-      assign bank_bytes[b][i] = pair[LUMA_W*byte_sel_r[i]+:LUMA_W];
+      assign bank_bytes[b][i] = pair[LUMA_W*byte_sel_s2_r[i]+:LUMA_W];
     end
   end
 
   always_ff @(posedge i_data_clk) begin
     for (int j = 0; j < BLK; j++) begin
-      data_r[j] <= bank_bytes[line_bank_r[j]];
+      data_r[j] <= bank_bytes[line_bank_s2_r[j]];
     end
   end
 
@@ -175,7 +193,7 @@ module fst_swin_read
   ));
   a_even_in_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r[1] |-> 32'(even_half) < PAIRS_PER_LINE && 32'(odd_half) < PAIRS_PER_LINE);
+      i_rd_valid |-> 32'(even_half) < PAIRS_PER_LINE && 32'(odd_half) < PAIRS_PER_LINE);
 `endif
 
 endmodule
