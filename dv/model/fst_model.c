@@ -108,6 +108,7 @@ void fst_model_reset(void) {
     fst_m.max_height = 2160;
   }
   fst_sched_reset();
+  fst_me_reset();
   fst_regs_reset();
   fst_m.msg[0] = '\0';
 }

@@ -66,8 +66,12 @@ int fst_model_reg_write(unsigned int addr, unsigned int data, unsigned int strb,
  * (STATUS, counters, RETIRE_COUNT, OUT_COUNT and OUT_*, interrupt and error bits set by
  * the scheduler, ingest or bus errors before fst_model_settle) have mask bits clear. The
  * output frame record is checked through fst_model_out_start instead. RD_BYTES_INGEST,
- * RD_BYTES_PREV and WR_BYTES are predicted after fst_model_settle, as long as no CNT_CLEAR
- * was written while frames were being ingested (no estimator writes exist yet). */
+ * RD_BYTES_PREV, RD_BYTES_SWIN and WR_BYTES are predicted after fst_model_settle, as long as
+ * no CNT_CLEAR was written while frames were being ingested or pairs estimated. A pair's
+ * window reads and field writes count once its pair record went through
+ * fst_model_check_write, and while a pair has field writes but no record the four are open.
+ * RD_BYTES_FIELD is never predicted, because ID 7 also carries the planner's reads, whose
+ * number the specification leaves open. */
 int fst_model_reg_read(unsigned int addr, unsigned int *data, unsigned int *mask);
 
 /* Queue level seen by the next post, as observed by the testbench (0 to 4), or
@@ -78,8 +82,8 @@ int fst_model_reg_read(unsigned int addr, unsigned int *data, unsigned int *mask
  * call gives it. */
 void fst_model_queue_level(int level);
 
-/* Declares that the block is quiet: every accepted frame has been taken and ingested and
- * every pending event has happened. Interrupt and error bits that the model knows will be
+/* Declares that the block is quiet: every accepted frame has been taken and ingested, every
+ * estimation that started has written its pair record, and every pending event has happened. Interrupt and error bits that the model knows will be
  * set then become predicted. For ERR_FIRST, bus errors count in the order they were
  * reported. A PTS error happens when the scheduler takes its frame, so a bus error reported
  * after its post leaves ERR_FIRST open, as does a W1C that may have raced a pending event. */
@@ -105,19 +109,25 @@ int fst_model_frame_seq(int index);
  * id 0 to 3: a persistent error zeroes the 16 pixels of that 64-byte read in every output
  * frame; a one-time error makes the pixels that use it undefined in output frame
  * out_number (-1 for the newest started).
- * id 7: the estimation of the pair being estimated is bad.
+ * id 6, and id 7 on B's statistics or A's fields: the oldest pair not yet estimated that
+ * reads that slot is bad. Other id 7 errors are taken as the planner's.
  * persistent: the memory model fails this address on every read. */
 void fst_model_read_error(int id, unsigned int addr, int persistent, int out_number);
 
 /* Write error (BRESP not OKAY) on a workspace write at addr. A luma-plane, statistics or
- * frame-record write makes its frame bad. */
+ * frame-record write makes its frame bad, and a field or pair-record write its pair. */
 void fst_model_write_error(unsigned int addr);
 
 /* Checks one 64-byte write of the block against the model. The workspace slot and region
  * come from the address. Decimator writes are given to the oldest frame whose ingest is
  * not done, and its ingest is done once both lines of its frame record were written.
- * expect16 receives the expected line (may be NULL). Returns FST_OK, FST_MISMATCH or
- * FST_UNKNOWN (a write the model does not attribute, such as a field write). */
+ * Field and pair-record writes belong to the pair that ends with the newest frame in that
+ * slot. They are estimated from the model's own planes and statistics and from the previous
+ * pair's records as written, which is why field writes are also copied into the memory
+ * image. The pair record must follow every field line of its pair, and once it is seen the
+ * pair has a field set as if fst_model_pair_field had been called. expect16 receives the
+ * expected line (may be NULL). Returns FST_OK, FST_MISMATCH or FST_UNKNOWN (a field line of
+ * a bad pair, whose contents are open). */
 int fst_model_check_write(unsigned int addr, const unsigned int *line16, unsigned int *expect16);
 
 /* Expected 64-byte line at offset inside the slot of frame index, for a luma-plane,

@@ -271,10 +271,7 @@ int fst_model_check_write(unsigned int addr, const unsigned int *line16, unsigne
     fst_msg("write at 0x%08x lies outside the workspace", addr);
     return FST_MISMATCH;
   }
-  if (offset >= WS_FWD_OFS) {
-    fst_msg("write at 0x%08x is a field write, not modelled", addr);
-    return FST_UNKNOWN;
-  }
+  if (offset >= WS_FWD_OFS) return fst_me_check_write(addr, slot, offset, line16, expect16);
 
   fst_m.writes_seen = 1;
   index = ingest_frame();
@@ -370,7 +367,12 @@ void fst_model_read_error(int id, unsigned int addr, int persistent, int out_num
     return;
   }
 
-  /* search window and field reads: the pair being estimated, no field yet */
+  /* search window and field reads: the pair being estimated, unless the planner read it */
+  {
+    int slot;
+    uint32_t offset;
+    if (split_ws(addr, &slot, &offset)) fst_me_read_error(id, slot, offset);
+  }
   fst_err_event(ERR_EST, line, id, 0, 1);
 }
 
@@ -383,6 +385,7 @@ void fst_model_write_error(unsigned int addr) {
     return;
   }
   if (offset >= WS_FWD_OFS) {
+    fst_me_write_error(slot, offset);
     fst_err_event(ERR_EST, addr, 0, 1, 1);
     return;
   }

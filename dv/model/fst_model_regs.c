@@ -26,21 +26,32 @@ static uint32_t retire_at_mark;
 static int scene_from;
 static int settled_count;
 
-/* Ingest traffic counters, exact at quiet points while no clear raced an ingest */
+/* Ingest and estimation traffic counters, exact at quiet points while no clear raced an
+ * ingest or an estimation. Pairs count once their pair record has been seen. */
+#define TRAFFIC_INGEST 0
+#define TRAFFIC_PREV 1
+#define TRAFFIC_WRITES 2
+#define TRAFFIC_SWIN 3
+#define NUM_TRAFFIC 4
+
 static int traffic_valid;
-static uint32_t traffic_base[3];
+static uint32_t traffic_base[NUM_TRAFFIC];
 
 static void traffic_totals(uint32_t *totals) {
   int index;
-  totals[0] = totals[1] = totals[2] = 0;
+  memset(totals, 0, NUM_TRAFFIC * sizeof *totals);
   for (index = 0; index < fst_m.frame_count; index++) {
     uint32_t ingest;
     uint32_t prev;
     uint32_t writes;
+    uint32_t swin;
     fst_decim_traffic(index, &ingest, &prev, &writes);
-    totals[0] += ingest;
-    totals[1] += prev;
-    totals[2] += writes;
+    totals[TRAFFIC_INGEST] += ingest;
+    totals[TRAFFIC_PREV] += prev;
+    totals[TRAFFIC_WRITES] += writes;
+    fst_me_traffic(index, &swin, &writes);
+    totals[TRAFFIC_SWIN] += swin;
+    totals[TRAFFIC_WRITES] += writes;
   }
 }
 
@@ -116,7 +127,7 @@ void fst_regs_reset(void) {
   scene_from = 0;
   settled_count = 0;
   traffic_valid = 1;
-  traffic_base[0] = traffic_base[1] = traffic_base[2] = 0;
+  memset(traffic_base, 0, sizeof traffic_base);
 }
 
 /* Error capture */
@@ -231,7 +242,7 @@ int fst_model_reg_write(unsigned int addr, unsigned int data, unsigned int strb,
       if ((data & 1u) != (fst_m.ctrl & 1u)) fst_m.level = FST_LEVEL_UNKNOWN;
       fst_m.ctrl = data & 1u;
       if (data & 2u) {
-        traffic_valid = settled_count == fst_m.frame_count;
+        traffic_valid = settled_count == fst_m.frame_count && !fst_me_open();
         traffic_totals(traffic_base);
       }
       if (fst_m.ctrl && fst_m.frame_count > 0) irq_bits.pending |= 1u << IRQ_OUT_FRAME;
@@ -421,11 +432,15 @@ int fst_model_reg_read(unsigned int addr, unsigned int *data, unsigned int *mask
       break;
     case REG_RD_BYTES_INGEST:
     case REG_RD_BYTES_PREV:
+    case REG_RD_BYTES_SWIN:
     case REG_WR_BYTES:
       known = 0;
-      if (traffic_valid && settled_count == fst_m.frame_count) {
-        uint32_t totals[3];
-        int which = addr == REG_RD_BYTES_INGEST ? 0 : addr == REG_RD_BYTES_PREV ? 1 : 2;
+      if (traffic_valid && settled_count == fst_m.frame_count && !fst_me_open()) {
+        uint32_t totals[NUM_TRAFFIC];
+        int which = addr == REG_RD_BYTES_INGEST ? TRAFFIC_INGEST
+                    : addr == REG_RD_BYTES_PREV ? TRAFFIC_PREV
+                    : addr == REG_RD_BYTES_SWIN ? TRAFFIC_SWIN
+                                                : TRAFFIC_WRITES;
         traffic_totals(totals);
         value = totals[which] - traffic_base[which];
         known = 0xFFFFFFFFu;

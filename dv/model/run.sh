@@ -9,7 +9,7 @@ cc=${CC:-gcc}
 flags="-std=c99 -O2 -Wall -Wextra -pedantic -Werror -fPIC"
 
 # library
-for unit in "" _regs _sched _decim _interp _plan _me _vpp; do
+for unit in "" _regs _sched _decim _interp _plan _me _vpp _pair; do
   $cc $flags -c "$root/dv/model/fst_model$unit.c" -o "$out/fst_model$unit.o"
 done
 rm -f "$out/libfst_model.a"
@@ -39,14 +39,15 @@ else
   echo "dpi: 0 passed, 1 failed" >"$out/dpi_smoke.log"
 fi
 
-# generated sequences through the model, checked against a NumPy recomputation
+# generated sequences through the model under the linear-blend policy, so NumPy can
+# recompute every output frame from zero vectors
 : >"$out/sequences.log"
 for run in "sprites_320 60" "testsrc2_frac_320 24"; do
   set -- $run
   rm -rf "$out/dump_$1"
   mkdir -p "$out/dump_$1"
   if python3 "$root/dv/gen/fst_seqgen.py" "$out/seq" --only "$1" >/dev/null &&
-    "$out/fst_run" "$out/seq/$1" "$2" 0 "$out/dump_$1" >"$out/run_$1.log"; then
+    "$out/fst_run" "$out/seq/$1" "$2" 6 "$out/dump_$1" >"$out/run_$1.log"; then
     python3 "$root/dv/model/check_model.py" "$out/seq/$1" "$2" "$out/dump_$1" |
       sed "s/^/$1: /" | tee -a "$out/sequences.log" || true
   else

@@ -587,6 +587,136 @@ static void test_pair_words(void) {
   CHECK_EQ(fst_model_me_record(1, 7, 3), record(0, 0, 0, 255), "pair words: record");
 }
 
+/* Top-level flow: four identical 64x64 frames posted, ingested and estimated through the
+ * write checks. Every block is static, so every record is the zero vector, class normal,
+ * confidence 255, and a pair record holds 16 x 255 = 4080 as its confidence sum. */
+#define WS 0x40000000u
+#define FRAME_BASE 0x20000000u
+#define FRAME_STRIDE 256u
+#define SLOT_BYTES 0x280000u
+
+static unsigned int write_line(unsigned int addr, const unsigned int *line16) {
+  return (unsigned int)fst_model_check_write(addr, line16, NULL);
+}
+
+static void ingest(int index) {
+  static const unsigned int regions[4][2] = {
+      {0x000000u, 32}, {0x200000u, 4}, {0x220000u, 4}, {0x224000u, 2}};
+  unsigned int line[16];
+  int region;
+  int k;
+  int ok = 1;
+  for (region = 0; region < 4; region++)
+    for (k = 0; k < (int)regions[region][1]; k++) {
+      unsigned int offset = regions[region][0] + 64u * (unsigned int)k;
+      if (fst_model_expected_line(index, offset, line) != FST_OK ||
+          write_line(WS + (unsigned int)index * SLOT_BYTES + offset, line) != FST_OK)
+        ok = 0;
+    }
+  CHECK(ok, "flow: ingest of frame %d", index);
+}
+
+/* Field lines of the pair that ends with frame index, then its pair record */
+static void estimate_writes(int index, int bad_line, unsigned int pair_word0, int write_error) {
+  unsigned int slot = WS + (unsigned int)index * SLOT_BYTES;
+  unsigned int line[16];
+  unsigned int pair[16];
+  int field;
+  int row;
+  int k;
+  for (field = 0; field < 2; field++)
+    for (row = 0; row < 4; row++) {
+      unsigned int addr = slot + (field ? 0x248000u : 0x228000u) + 64u * (unsigned int)row;
+      unsigned int want = FST_OK;
+      memset(line, 0, sizeof line);
+      for (k = 0; k < 4; k++) line[k] = record(0, 0, 0, 255);
+      if (field == 0 && row == 1 && bad_line) {
+        line[2] = record(2, 0, 0, 255);
+        want = FST_MISMATCH;
+      }
+      if (write_error && !(field == 0 && row == 0)) want = FST_UNKNOWN;
+      CHECK_EQ(write_line(addr, line), want, "flow: field line");
+      if (write_error && field == 0 && row == 0) fst_model_write_error(addr);
+    }
+  memset(pair, 0, sizeof pair);
+  pair[0] = pair_word0;
+  pair[1] = write_error ? 99u : 0u;
+  pair[2] = write_error ? 7u : 4080u;
+  CHECK_EQ(write_line(slot + 0x268000u, pair), FST_OK, "flow: pair record");
+}
+
+static void test_flow(void) {
+  unsigned int data;
+  unsigned int mask;
+  unsigned int seq_a;
+  unsigned int seq_b;
+  unsigned int phase;
+  unsigned int flags;
+  unsigned int size;
+  unsigned int line[16];
+  int index;
+  int x;
+  int y;
+  int vx;
+  int vy;
+  int mode;
+  int side;
+  int substitute;
+
+  fst_model_init(1, 1, 1, 3840, 2160);
+  fst_model_reg_write(0x024, WS, 0xF, -1);
+  fst_model_reg_write(0x080, 64u | (64u << 16), 0xF, -1);
+  for (index = 0; index < 4; index++) {
+    unsigned int base = FRAME_BASE + (unsigned int)index * 0x10000u;
+    for (y = 0; y < 64; y++)
+      for (x = 0; x < 64; x++)
+        fst_model_mem_write_word(base + (unsigned int)y * FRAME_STRIDE + 4u * (unsigned int)x,
+                                 (unsigned int)((x * 7 + y * 3) & 0x3FF) * 0x100401u);
+    fst_model_reg_write(0x040, base, 0xF, -1);
+    fst_model_reg_write(0x044, FRAME_STRIDE, 0xF, -1);
+    fst_model_reg_write(0x048, 1500u * (unsigned int)index, 0xF, -1);
+    fst_model_reg_write(0x050, 0, 0xF, -1);
+  }
+
+  /* a field write before B is ingested belongs to no pair */
+  ingest(0);
+  memset(line, 0, sizeof line);
+  CHECK_EQ(write_line(WS + 0x228000u, line), FST_MISMATCH, "flow: field write of frame 0");
+  ingest(1);
+  ingest(2);
+  ingest(3);
+
+  estimate_writes(1, 0, PAIR_FIELD_VALID, 0);
+  estimate_writes(2, 1, PAIR_FIELD_VALID, 0);
+  estimate_writes(3, 0, PAIR_FIELD_VALID | PAIR_BAD, 1);
+
+  /* frame 0 ends no pair */
+  memset(line, 0, sizeof line);
+  CHECK_EQ(write_line(WS + 0x268000u, line), FST_MISMATCH, "flow: pair record of frame 0");
+
+  /* traffic: 3 pairs of 2 x 32 x 64 window bytes, and 4 x 2688 + 3 x 576 written */
+  fst_model_settle();
+  fst_model_reg_read(0x158, &data, &mask);
+  CHECK(data == 3u * 4096u && mask == 0xFFFFFFFFu, "flow: RD_BYTES_SWIN %u mask %08x", data,
+        mask);
+  fst_model_reg_read(0x160, &data, &mask);
+  CHECK(data == 4u * 2688u + 3u * 576u && mask == 0xFFFFFFFFu, "flow: WR_BYTES %u mask %08x",
+        data, mask);
+  fst_model_reg_read(0x15C, &data, &mask);
+  CHECK_EQ(mask, 0, "flow: RD_BYTES_FIELD mask");
+
+  /* the second output frame shows pair (0, 1) at one half, planned from its fields */
+  fst_model_strict_timing(1);
+  fst_model_reg_write(0x008, 1, 0xF, -1);
+  fst_model_out_start(0xC0, &seq_a, &seq_b, &phase, &flags, &size);
+  fst_model_out_start(0xC0, &seq_a, &seq_b, &phase, &flags, &size);
+  CHECK(seq_a == 0 && seq_b == 1 && phase == 0x8000u && (flags & 0x0Fu) == 0,
+        "flow: output 1 shows %u-%u at %u with flags %02x", seq_a, seq_b, phase, flags);
+  CHECK(fst_model_out_block(1, 2, 2, &vx, &vy, &mode, &side, &substitute) == FST_OK && vx == 0 &&
+            vy == 0 && mode == 1,
+        "flow: output 1 block (2, 2)");
+}
+
 int main(void) {
   fst_model_init(1, 1, 1, 3840, 2160);
   test_integer_shift();
@@ -601,6 +731,7 @@ int main(void) {
   test_median();
   test_classes();
   test_pair_words();
+  test_flow();
   printf("%d passed, %d failed\n", passed, failed);
   return failed != 0;
 }
