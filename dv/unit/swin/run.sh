@@ -6,9 +6,10 @@ BUILD="${BUILD_DIR:-$ROOT/build/swin}"
 RTL="${RTL_DIR:-$ROOT/rtl}"
 TB="$ROOT/dv/unit/swin"
 mkdir -p "$BUILD"
+BUILD="$(cd "$BUILD" && pwd)"
 
 VFLAGS=(--binary --assert --timing -x-assign unique -x-initial unique -Wno-fatal -Wno-lint -Wno-style
-  -O2 -I"$TB" --Mdir)
+  -O2 --build-jobs 4 -I"$TB" --Mdir)
 COMMON=("$RTL/fst_pkg.sv" "$RTL/fst_me_pkg.sv" "$RTL/fst_clkgate.sv")
 SWIN_FILES=("$RTL/fst_ram_1r1w.sv" "$RTL/fst_ram_1p.sv" "$RTL/fst_swin_load.sv" "$RTL/fst_swin_read.sv"
   "$RTL/fst_swin.sv")
