@@ -1,8 +1,8 @@
-// Vector post-processor. Raw vectors of both fields are kept in rings of eight block rows.
-// The pair proceeds in steps: step s filters median row s of both fields once raw row s + 1
-// is in, then checks and writes record row s - 3, whose landing blocks lie in median rows up
-// to s. Records leave as 64-byte lines, and the pair record follows once every field write
-// has been answered. The unit's clock stops while it is idle.
+// Vector post-processor. Raw vectors of both fields are kept in rings of eight block rows,
+// and the pair proceeds in steps. Step s filters median row s of both fields once raw row
+// s + 1 is in, and then checks and writes record row s - 3, whose landing blocks lie in median
+// rows up to s. Records leave as 64-byte lines, and the pair record follows once every field
+// write has been answered. The unit's clock stops while it is idle.
 module fst_vpp
   import fst_pkg::*;
   import fst_me_pkg::*;
@@ -246,7 +246,7 @@ module fst_vpp
     end
   end
 
-  // Median reads: columns 0, 0, 1, ..., last, last, so that both row ends repeat their edge
+  // Median reads cover columns 0, 0, 1, ..., last, last, so both row ends repeat their edge
   // column. Windows are emitted from the third column on.
   logic [BCOL_W-1:0] med_col;
   logic [BROW_W-1:0] rec_row;

@@ -216,7 +216,7 @@ module fst_vpp_check
     end
   end
 
-  // Landing blocks: where the forward median lands in the backward field and the reverse
+  // Landing blocks of both medians in the other field
   logic [BCOL_W-1:0] col3_r;
   vec_t fwd3_r;
   vec_t bwd3_r;
@@ -237,7 +237,7 @@ module fst_vpp_check
     end
   end
 
-  // Landing reads go out this cycle; carry the block along
+  // Landing reads, block carried along
   logic [BCOL_W-1:0] col4_r;
   vec_t fwd4_r;
   vec_t bwd4_r;

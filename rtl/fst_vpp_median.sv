@@ -1,8 +1,9 @@
-// 3x3 vector median of one field under the L1 distance, one window per cycle. Columns of
-// three raw vectors stream in from left to right, and the window's nine cost sums are built
-// from per-column partial sums. Only the 21 distances of the newest column (to the two
-// columns before it and within itself) are computed, and the partial sums of the two older
-// column pairs are those of the previous cycles, kept in delay registers.
+// 3x3 vector median of one field under the L1 distance, one window per cycle, after the
+// data-reuse filter of Motion Estimation Based Frame Rate Conversion Hardware Designs, section
+// Computation Reductions for 3x3 VMF. Columns of three raw vectors stream in from left to
+// right, and the nine window costs are built from per-column partial sums. We compute only the
+// 21 distances of the newest column (to the two columns before it and within itself) and take
+// the partial sums of the older column pairs from the previous cycles.
 module fst_vpp_median
   import fst_pkg::*;
   import fst_me_pkg::*;
@@ -19,7 +20,7 @@ module fst_vpp_median
     input fst_vcomp_t [COLUMN_ROWS-1:0] i_vx,
     input fst_vcomp_t [COLUMN_ROWS-1:0] i_vy,
 
-    // Median of the window centred one column back
+    // Median of the window centred on o_col
     output logic                    o_valid,
     output logic       [BCOL_W-1:0] o_col,
     output fst_vcomp_t              o_vx,
@@ -180,7 +181,7 @@ module fst_vpp_median
     end
   end
 
-  // Window costs, in window order: center, then the top, middle and bottom rows left to right
+  // Window costs in window order, the center first and then the rows top to bottom
   cand_t [WINDOW-1:0] cost;
 
   function automatic logic [COST_W-1:0] total(input sum_t a, input sum_t b, input sum_t c);
@@ -248,7 +249,7 @@ module fst_vpp_median
     end
   end
 
-  // Stage valids; only emitted windows go past the cost stage
+  // Stage valids, only emitted windows pass the cost stage
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid1_r <= 1'b0;
