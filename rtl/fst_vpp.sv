@@ -1,4 +1,4 @@
-// Vector post-processor. Raw vectors of both fields are kept in rings of eight block rows,
+// Vector post-processor. Raw vectors of both fields are kept in rings of six block rows,
 // and the pair proceeds in steps. Step s filters median row s of both fields once raw row
 // s + 1 is in, and then checks and writes record row s - 3, whose landing blocks lie in median
 // rows up to s. Records leave as 64-byte lines, and the pair record follows once every field
@@ -39,8 +39,10 @@ module fst_vpp
     output logic         o_busy
 );
 
-  localparam int unsigned RING_ROWS = 8;
-  localparam int unsigned RING_W = $clog2(RING_ROWS);
+  localparam int unsigned RAW_ROWS = 6;
+  localparam int unsigned RAW_W = $clog2(RAW_ROWS);
+  localparam int unsigned MED_ROWS = 8;
+  localparam int unsigned MED_W = $clog2(MED_ROWS);
   localparam int unsigned COLUMN_ROWS = 3;
   localparam int unsigned TOP = 0;
   localparam int unsigned MID = 1;
@@ -55,10 +57,12 @@ module fst_vpp
   localparam int unsigned CREDIT_W = WR_LEVEL_W + 1;
   localparam int unsigned WR_CNT_W = 16;
 
-  // Record row trails the median row by the landing reach, and a raw row may be taken once
-  // the slot it reuses was last read, LEAD_ROWS rows past the current step.
+  // The record row trails the median row by the landing reach, and the median ring holds
+  // the rows from three above to three below it. Raw row r reuses the slot of row r - 6, which
+  // the median of row r - 5 reads last, so it is taken up to LEAD_ROWS rows past the step.
   localparam int unsigned REC_LAG = (MAX_RANGE_Y + BLOCK_SIZE / 2) / BLOCK_SIZE;
-  localparam int unsigned LEAD_ROWS = RING_ROWS - REC_LAG - 1;
+  localparam int unsigned LEAD_ROWS = RAW_ROWS - 2;
+  localparam logic [RAW_W-1:0] LAST_SLOT = RAW_W'(RAW_ROWS - 1);
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -111,30 +115,35 @@ module fst_vpp
 
   // Raw vector intake, raster order per field
   logic [STEP_W-1:0] step_r;
+  logic [RAW_W-1:0] step_slot_r;
   logic [STEP_W-1:0] lead_limit;
   logic [NUM_FIELDS-1:0] field_open;
   logic [NUM_FIELDS-1:0] field_take;
   logic [NUM_FIELDS-1:0][BROW_W-1:0] in_row_r;
   logic [NUM_FIELDS-1:0][BCOL_W-1:0] in_col_r;
+  logic [NUM_FIELDS-1:0][RAW_W-1:0] in_slot_r;
 
   assign lead_limit = step_r + STEP_W'(LEAD_ROWS);
 
   for (genvar f = 0; f < NUM_FIELDS; f++) begin : g_intake
     assign field_open[f] = (state_r != ST_IDLE) && (in_row_r[f] < rows_r)
-        && ((in_row_r[f] < BROW_W'(RING_ROWS)) || (STEP_W'(in_row_r[f]) <= lead_limit));
+        && ((in_row_r[f] < BROW_W'(RAW_ROWS)) || (STEP_W'(in_row_r[f]) <= lead_limit));
     assign field_take[f] = i_vec_valid && o_vec_ready && (i_vec.field == fst_field_e'(f));
 
     always_ff @(posedge gclk) begin
       if (!i_rst_n) begin
-        in_row_r[f] <= '0;
-        in_col_r[f] <= '0;
+        in_row_r[f]  <= '0;
+        in_col_r[f]  <= '0;
+        in_slot_r[f] <= '0;
       end else if (i_start) begin
-        in_row_r[f] <= '0;
-        in_col_r[f] <= '0;
+        in_row_r[f]  <= '0;
+        in_col_r[f]  <= '0;
+        in_slot_r[f] <= '0;
       end else if (field_take[f]) begin
         if (in_col_r[f] == last_col_r) begin
-          in_col_r[f] <= '0;
-          in_row_r[f] <= in_row_r[f] + 1'b1;
+          in_col_r[f]  <= '0;
+          in_row_r[f]  <= in_row_r[f] + 1'b1;
+          in_slot_r[f] <= (in_slot_r[f] == LAST_SLOT) ? '0 : in_slot_r[f] + 1'b1;
         end else begin
           in_col_r[f] <= in_col_r[f] + 1'b1;
         end
@@ -178,6 +187,7 @@ module fst_vpp
       done_r <= 1'b0;
       rec_start_r <= 1'b0;
       step_r <= '0;
+      step_slot_r <= '0;
       tick_r <= '0;
     end else begin
       done_r <= 1'b0;
@@ -185,7 +195,8 @@ module fst_vpp
       case (state_r)
         ST_IDLE: begin
           ready_r <= !i_start;
-          step_r  <= '0;
+          step_r <= '0;
+          step_slot_r <= '0;
           if (i_start) begin
             state_r <= ST_MED_WAIT;
           end
@@ -222,6 +233,7 @@ module fst_vpp
         end
         ST_NEXT: begin
           step_r <= step_r + 1'b1;
+          step_slot_r <= (step_slot_r == LAST_SLOT) ? '0 : step_slot_r + 1'b1;
           if (step_r == STEP_W'(last_row_r) + STEP_W'(REC_LAG)) begin
             state_r <= ST_FLUSH;
           end else begin
@@ -250,12 +262,7 @@ module fst_vpp
   // column. Windows are emitted from the third column on.
   logic [BCOL_W-1:0] med_col;
   logic [BROW_W-1:0] rec_row;
-  logic [COLUMN_ROWS-1:0][RING_W-1:0] med_slot;
-  logic [BCOL_W-1:0] sad_col;
-  logic sad_re;
-  logic ring_re;
-  logic [BCOL_W-1:0] ring_col;
-  logic [COLUMN_ROWS-1:0][RING_W-1:0] ring_slot;
+  logic [COLUMN_ROWS-1:0][RAW_W-1:0] med_slot;
   logic med_in_emit_r;
   logic [BCOL_W-1:0] med_in_col_r;
 
@@ -267,15 +274,20 @@ module fst_vpp
     end else begin
       med_col = BCOL_W'(tick_r - 1'b1);
     end
-    med_slot[TOP] = RING_W'((step_r == '0) ? step_r : step_r - 1'b1);
-    med_slot[MID] = RING_W'(step_r);
-    med_slot[BOT] = RING_W'((step_r == STEP_W'(last_row_r)) ? step_r : step_r + 1'b1);
+    med_slot[MID] = step_slot_r;
+    if (step_r == '0) begin
+      med_slot[TOP] = step_slot_r;
+    end else begin
+      med_slot[TOP] = (step_slot_r == '0) ? LAST_SLOT : step_slot_r - 1'b1;
+    end
+    if (step_r == STEP_W'(last_row_r)) begin
+      med_slot[BOT] = step_slot_r;
+    end else begin
+      med_slot[BOT] = (step_slot_r == LAST_SLOT) ? '0 : step_slot_r + 1'b1;
+    end
   end
 
-  assign rec_row   = BROW_W'(step_r - STEP_W'(REC_LAG));
-  assign ring_re   = med_read || sad_re;
-  assign ring_col  = med_read ? med_col : sad_col;
-  assign ring_slot = med_read ? med_slot : {COLUMN_ROWS{RING_W'(rec_row)}};
+  assign rec_row = BROW_W'(step_r - STEP_W'(REC_LAG));
 
   always_ff @(posedge gclk) begin
     if (!i_rst_n) begin
@@ -295,6 +307,7 @@ module fst_vpp
   // Rings and medians, one per field
   logic [NUM_FIELDS-1:0][COLUMN_ROWS-1:0] unused_field_bits;
   fst_raw_vec_t [NUM_FIELDS-1:0][COLUMN_ROWS-1:0] ring_rdata;
+  logic [NUM_FIELDS-1:0][SAD_W-1:0] med_sad;
   logic [NUM_FIELDS-1:0] med_valid;
   logic [NUM_FIELDS-1:0] med_field_busy;
   logic [NUM_FIELDS-1:0][BCOL_W-1:0] med_out_col;
@@ -307,16 +320,16 @@ module fst_vpp
 
     fst_vpp_ring #(
         .MAX_WIDTH(MAX_WIDTH),
-        .RING_ROWS(RING_ROWS)
+        .RING_ROWS(RAW_ROWS)
     ) u_ring (
         .i_clk  (gclk),
         .i_we   (field_take[f]),
-        .i_wslot(RING_W'(in_row_r[f])),
+        .i_wslot(in_slot_r[f]),
         .i_wcol (in_col_r[f]),
         .i_wdata(i_vec),
-        .i_re   (ring_re),
-        .i_rcol (ring_col),
-        .i_rslot(ring_slot),
+        .i_re   (med_read),
+        .i_rcol (med_col),
+        .i_rslot(med_slot),
         .o_rdata(ring_rdata[f])
     );
 
@@ -334,10 +347,12 @@ module fst_vpp
         .i_col  (med_in_col_r),
         .i_vx   (col_vx),
         .i_vy   (col_vy),
+        .i_sad  (ring_rdata[f][MID].sad),
         .o_valid(med_valid[f]),
         .o_col  (med_out_col[f]),
         .o_vx   (med_vx[f]),
         .o_vy   (med_vy[f]),
+        .o_sad  (med_sad[f]),
         .o_busy (med_field_busy[f])
     );
   end
@@ -351,34 +366,28 @@ module fst_vpp
   logic [BCOL_W-1:0] rec_col;
   fst_field_rec_t fwd_rec;
   fst_field_rec_t bwd_rec;
-  logic [SAD_W-1:0] bwd_sad;
-
-  assign bwd_sad = ring_rdata[NUM_FIELDS-1][MID].sad;
-
   fst_vpp_check #(
       .BIDIR_EN (BIDIR_EN),
       .MAX_WIDTH(MAX_WIDTH),
-      .RING_ROWS(RING_ROWS)
+      .RING_ROWS(MED_ROWS)
   ) u_check (
       .i_clk      (gclk),
       .i_rst_n    (i_rst_n),
       .i_last_col (last_col_r),
       .i_last_row (last_row_r),
       .i_med_valid(med_valid[FIELD_FWD]),
-      .i_med_slot (RING_W'(step_r)),
+      .i_med_slot (MED_W'(step_r)),
       .i_med_col  (med_out_col[FIELD_FWD]),
       .i_fwd_vx   (med_vx[FIELD_FWD]),
       .i_fwd_vy   (med_vy[FIELD_FWD]),
+      .i_fwd_sad  (med_sad[FIELD_FWD]),
       .i_bwd_vx   (med_vx[NUM_FIELDS-1]),
       .i_bwd_vy   (med_vy[NUM_FIELDS-1]),
+      .i_bwd_sad  (med_sad[NUM_FIELDS-1]),
       .i_row_start(rec_start_r),
       .i_row      (rec_row),
       .i_line_ok  (line_ok),
       .o_line_open(line_open),
-      .o_sad_re   (sad_re),
-      .o_sad_col  (sad_col),
-      .i_fwd_sad  (ring_rdata[FIELD_FWD][MID].sad),
-      .i_bwd_sad  (bwd_sad),
       .o_rec_valid(rec_valid),
       .o_rec_col  (rec_col),
       .o_fwd_rec  (fwd_rec),
@@ -603,14 +612,13 @@ module fst_vpp
       i_vec_valid && !o_vec_ready |=> i_vec_valid && $stable(
       i_vec
   ));
-  // A raw row overwrites the slot of row r - 8, whose SADs were last read by step r - 5
   a_raw_row_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      field_take[FIELD_FWD] |-> in_row_r[FIELD_FWD] < BROW_W'(RING_ROWS)
+      field_take[FIELD_FWD] |-> in_row_r[FIELD_FWD] < BROW_W'(RAW_ROWS)
           || STEP_W'(in_row_r[FIELD_FWD]) <= step_r + STEP_W'(LEAD_ROWS));
   a_raw_row_free_bwd :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      field_take[NUM_FIELDS-1] |-> in_row_r[NUM_FIELDS-1] < BROW_W'(RING_ROWS)
+      field_take[NUM_FIELDS-1] |-> in_row_r[NUM_FIELDS-1] < BROW_W'(RAW_ROWS)
           || STEP_W'(in_row_r[NUM_FIELDS-1]) <= step_r + STEP_W'(LEAD_ROWS));
   a_median_rows_in :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,7 +1,8 @@
-// Consistency check and records of one block row. The median rows of both fields are kept in
-// one ring RAM per field. A block takes two cycles: on even cycles we read the block's own
-// medians, and three cycles later, on an odd cycle, each field's median at the block where
-// the other field's vector lands. The class, confidences and both records follow.
+// Consistency check and records of one block row. The median rows of both fields, each block
+// with its raw SAD, are kept in one ring RAM per field. A block takes two cycles. On an even
+// cycle we read the block's own medians, and three cycles later, on an odd cycle, each field's
+// median at the block where the other field's vector lands. The class, confidences and both
+// records follow.
 module fst_vpp_check
   import fst_pkg::*;
   import fst_me_pkg::*;
@@ -24,20 +25,16 @@ module fst_vpp_check
     input logic       [BCOL_W-1:0] i_med_col,
     input fst_vcomp_t              i_fwd_vx,
     input fst_vcomp_t              i_fwd_vy,
+    input logic       [ SAD_W-1:0] i_fwd_sad,
     input fst_vcomp_t              i_bwd_vx,
     input fst_vcomp_t              i_bwd_vy,
+    input logic       [ SAD_W-1:0] i_bwd_sad,
 
     // Record row
     input  logic              i_row_start,
     input  logic [BROW_W-1:0] i_row,
     input  logic              i_line_ok,
     output logic              o_line_open,
-
-    // Raw SADs of the row, one cycle after the read
-    output logic              o_sad_re,
-    output logic [BCOL_W-1:0] o_sad_col,
-    input  logic [ SAD_W-1:0] i_fwd_sad,
-    input  logic [ SAD_W-1:0] i_bwd_sad,
 
     // Records
     output logic                        o_rec_valid,
@@ -60,6 +57,11 @@ module fst_vpp_check
     fst_vcomp_t vy;
     fst_vcomp_t vx;
   } vec_t;
+
+  typedef struct packed {
+    logic [SAD_W-1:0] sad;
+    vec_t vec;
+  } entry_t;
 
   typedef struct packed {
     logic [BROW_W-1:0] row;
@@ -141,8 +143,6 @@ module fst_vpp_check
   end
 
   assign o_line_open = issue && (col_r[REC_IDX_W-1:0] == '0);
-  assign o_sad_re = issue;
-  assign o_sad_col = col_r;
 
   // Median rings
   logic valid1_r;
@@ -154,20 +154,20 @@ module fst_vpp_check
   block_t bwd_land3_r;
   logic [MED_AW-1:0] own_addr;
   logic [MED_AW-1:0] med_waddr;
-  vec_t fwd_rdata;
-  vec_t bwd_rdata;
+  entry_t fwd_rdata;
+  entry_t bwd_rdata;
 
   assign own_addr  = med_addr(RING_W'(row_r), col_r);
   assign med_waddr = med_addr(i_med_slot, i_med_col);
 
   fst_ram_1r1w #(
-      .WIDTH($bits(vec_t)),
+      .WIDTH($bits(entry_t)),
       .DEPTH(MED_DEPTH)
   ) u_fwd_ring (
       .i_clk  (i_clk),
       .i_we   (i_med_valid),
       .i_waddr(med_waddr),
-      .i_wdata({i_fwd_vy, i_fwd_vx}),
+      .i_wdata({i_fwd_sad, i_fwd_vy, i_fwd_vx}),
       .i_re   (issue || (BIDIR_EN && valid3_r)),
       .i_raddr(valid3_r ? med_addr(RING_W'(bwd_land3_r.row), bwd_land3_r.col) : own_addr),
       .o_rdata(fwd_rdata)
@@ -175,13 +175,13 @@ module fst_vpp_check
 
   if (BIDIR_EN) begin : g_bwd_ring
     fst_ram_1r1w #(
-        .WIDTH($bits(vec_t)),
+        .WIDTH($bits(entry_t)),
         .DEPTH(MED_DEPTH)
     ) u_bwd_ring (
         .i_clk  (i_clk),
         .i_we   (i_med_valid),
         .i_waddr(med_waddr),
-        .i_wdata({i_bwd_vy, i_bwd_vx}),
+        .i_wdata({i_bwd_sad, i_bwd_vy, i_bwd_vx}),
         .i_re   (issue || valid3_r),
         .i_raddr(valid3_r ? med_addr(RING_W'(fwd_land3_r.row), fwd_land3_r.col) : own_addr),
         .o_rdata(bwd_rdata)
@@ -192,7 +192,7 @@ module fst_vpp_check
     assign bwd_rdata = '0;
   end
 
-  // Own medians and SADs
+  // Own medians and confidences
   logic [BCOL_W-1:0] col1_r;
   logic [BCOL_W-1:0] col2_r;
   vec_t fwd2_r;
@@ -208,10 +208,10 @@ module fst_vpp_check
 
   always_ff @(posedge i_clk) begin
     if (valid1_r) begin
-      fwd2_r <= fwd_rdata;
-      bwd2_r <= bwd_rdata;
-      fwd_conf2_r <= base_confidence(i_fwd_sad[SAD_W-1:4]);
-      bwd_conf2_r <= base_confidence(i_bwd_sad[SAD_W-1:4]);
+      fwd2_r <= fwd_rdata.vec;
+      bwd2_r <= bwd_rdata.vec;
+      fwd_conf2_r <= base_confidence(fwd_rdata.sad[SAD_W-1:4]);
+      bwd_conf2_r <= base_confidence(bwd_rdata.sad[SAD_W-1:4]);
       col2_r <= col1_r;
     end
   end
@@ -265,8 +265,8 @@ module fst_vpp_check
 
   always_ff @(posedge i_clk) begin
     if (valid4_r) begin
-      fwd_at_bwd5_r <= fwd_rdata;
-      bwd_at_fwd5_r <= bwd_rdata;
+      fwd_at_bwd5_r <= fwd_rdata.vec;
+      bwd_at_fwd5_r <= bwd_rdata.vec;
       fwd5_r <= fwd4_r;
       bwd5_r <= bwd4_r;
       fwd_conf5_r <= fwd_conf4_r;
@@ -276,7 +276,7 @@ module fst_vpp_check
   end
 
   logic unused_sad_low;
-  assign unused_sad_low = ^{i_fwd_sad[3:0], i_bwd_sad[3:0]};
+  assign unused_sad_low = ^{fwd_rdata.sad[3:0], bwd_rdata.sad[3:0]};
 
   // Class and records
   logic fwd_ok;
