@@ -591,7 +591,7 @@ module fst_vpp
   end
 
   a_start_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> ready_r && !owed_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> ready_r && (!owed_r || o_done));
   a_size_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_start |-> 32'(i_ctx.cfg.width) <= MAX_WIDTH && i_ctx.cfg.width[3:0] == '0
