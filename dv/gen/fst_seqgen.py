@@ -24,7 +24,7 @@ def parse_list(path):
             line = line.split("#", 1)[0].split()
             if not line:
                 continue
-            name, source, motion_x, motion_y, size, frames = line
+            name, source, motion_x, motion_y, size, frames = line[:6]
             width, height = (int(v) for v in size.split("x"))
             cases.append({
                 "name": name,
@@ -33,20 +33,23 @@ def parse_list(path):
                 "width": width,
                 "height": height,
                 "frames": int(frames),
+                "supersample": int(line[6]) if len(line) > 6 else SUPERSAMPLE,
             })
     return cases
 
 
-def to_ss(value, what):
-    scaled = value * SUPERSAMPLE
+def to_ss(value, what, ss=SUPERSAMPLE):
+    scaled = value * ss
     if abs(scaled - round(scaled)) > 1e-9:
-        sys.exit(f"{what} {value} is not a multiple of 1/{SUPERSAMPLE} pixel")
+        sys.exit(f"{what} {value} is not a multiple of 1/{ss} pixel")
     return int(round(scaled))
 
 
-def box_down(image):
-    rows = sum(image[k::SUPERSAMPLE] for k in range(SUPERSAMPLE))
-    return sum(rows[:, k::SUPERSAMPLE] for k in range(SUPERSAMPLE)) / (SUPERSAMPLE * SUPERSAMPLE)
+def box_down(image, ss=SUPERSAMPLE):
+    if ss == 1:
+        return image
+    rows = sum(image[k::ss] for k in range(ss))
+    return sum(rows[:, k::ss] for k in range(ss)) / (ss * ss)
 
 
 def pack(rgb10):
@@ -57,12 +60,12 @@ def pack(rgb10):
 
 
 # ffmpeg sources
-def ffmpeg_still(source, width, height):
+def ffmpeg_still(source, width, height, ss=SUPERSAMPLE):
     if shutil.which("ffmpeg") is None:
         sys.exit("ffmpeg not found (Debian package ffmpeg)")
     if source == "testsrc2":
         # testsrc2 scales its pattern with the size, so it is drawn at output scale and zoomed
-        graph = (f"testsrc2=size={width // SUPERSAMPLE}x{height // SUPERSAMPLE}:rate=1,"
+        graph = (f"testsrc2=size={width // ss}x{height // ss}:rate=1,"
                  f"scale={width}:{height}:flags=bicubic")
     else:
         graph = (f"mandelbrot=size={width}x{height}:rate=1:maxiter=160:start_scale=0.6:"
@@ -74,30 +77,38 @@ def ffmpeg_still(source, width, height):
     return image * (1023.0 / 65535.0)
 
 
-def pan_span(motion, count):
+def pan_span(motion, count, ss=SUPERSAMPLE):
     """Window offset of the first frame, extra source size and window step, in supersampled
     pixels. The window moves against the motion, so the content moves with it."""
-    step = -to_ss(motion, "motion")
+    step = -to_ss(motion, "motion", ss)
     travel = step * (count - 1)
     return (-travel if travel < 0 else 0), abs(travel), step
 
 
 def render_pan(case):
     width, height, count = case["width"], case["height"], case["frames"]
-    start_x, extra_x, step_x = pan_span(case["motion"][0], count)
-    start_y, extra_y, step_y = pan_span(case["motion"][1], count)
-    big_w = SUPERSAMPLE * width + extra_x
-    big_h = SUPERSAMPLE * height + extra_y
-    big_w += -big_w % SUPERSAMPLE
-    big_h += -big_h % SUPERSAMPLE
-    still = ffmpeg_still(case["source"], big_w, big_h)
+    ss = case["supersample"]
+    start_x, extra_x, step_x = pan_span(case["motion"][0], count, ss)
+    start_y, extra_y, step_y = pan_span(case["motion"][1], count, ss)
+    big_w = ss * width + extra_x
+    big_h = ss * height + extra_y
+    big_w += -big_w % ss
+    big_h += -big_h % ss
+    still = ffmpeg_still(case["source"], big_w, big_h, ss)
     frames = []
     for k in range(count):
         x = start_x + step_x * k
         y = start_y + step_y * k
-        crop = still[y:y + SUPERSAMPLE * height, x:x + SUPERSAMPLE * width]
-        frames.append(box_down(crop))
+        crop = still[y:y + ss * height, x:x + ss * width]
+        frames.append(box_down(crop, ss))
     return frames
+
+
+# Independent noise per frame, so the estimator finds unrelated vectors
+def render_noise(case):
+    width, height, count = case["width"], case["height"], case["frames"]
+    rng = np.random.default_rng(zlib.crc32(case["name"].encode()))
+    return [rng.uniform(0, 1023, (height, width, 3)).astype(np.float32) for _ in range(count)]
 
 
 # NumPy sprites
@@ -115,14 +126,14 @@ def smooth_noise(rng, height, width, cell):
     return rows[y0] * (1 - fy) + rows[y0 + 1] * fy
 
 
-def texture(rng, height, width, tint=(1.0, 1.0, 1.0), cell=8):
+def texture(rng, height, width, tint=(1.0, 1.0, 1.0), cell=8, ss=SUPERSAMPLE):
     yy = np.arange(height, dtype=np.float32)[:, None]
     xx = np.arange(width, dtype=np.float32)[None, :]
-    image = 0.45 * smooth_noise(rng, height, width, cell * SUPERSAMPLE)
-    image += 0.25 * smooth_noise(rng, height, width, 2 * SUPERSAMPLE)
+    image = 0.45 * smooth_noise(rng, height, width, cell * ss)
+    image += 0.25 * smooth_noise(rng, height, width, 2 * ss)
     for _ in range(2):
         angle = rng.uniform(0, np.pi)
-        period = rng.uniform(6, 30) * SUPERSAMPLE
+        period = rng.uniform(6, 30) * ss
         scale = np.float32(2 * np.pi / period)
         phase = xx * np.float32(np.cos(angle) * scale) + yy * np.float32(np.sin(angle) * scale)
         image += (0.05 * np.sin(phase))[..., None] * rng.uniform(0.3, 1.0, 3).astype(np.float32)
@@ -144,12 +155,13 @@ def sprite_mask(shape, height, width):
 
 def render_sprites(case):
     width, height, count = case["width"], case["height"], case["frames"]
+    ss = case["supersample"]
     rng = np.random.default_rng(zlib.crc32(case["name"].encode()))
     background_motion = case["motion"]
-    start_x, extra_x, step_x = pan_span(background_motion[0], count)
-    start_y, extra_y, step_y = pan_span(background_motion[1], count)
-    background = texture(rng, SUPERSAMPLE * height + extra_y, SUPERSAMPLE * width + extra_x,
-                         (0.8, 0.8, 0.8), 16)
+    start_x, extra_x, step_x = pan_span(background_motion[0], count, ss)
+    start_y, extra_y, step_y = pan_span(background_motion[1], count, ss)
+    background = texture(rng, ss * height + extra_y, ss * width + extra_x, (0.8, 0.8, 0.8), 16,
+                         ss)
 
     # back to front: each later sprite occludes the earlier ones
     sprites = []
@@ -157,26 +169,27 @@ def render_sprites(case):
               ("disc", 0.30, 0.30, 0.65, 0.45, -2.75, -0.5, (0.35, 0.6, 1.0), 3),
               ("disc", 0.22, 0.22, 0.30, 0.60, 1.5, -1.25, (0.9, 1.0, 0.4), 2))
     for shape, size_h, size_w, pos_x, pos_y, vel_x, vel_y, tint, cell in layout:
-        sprite_h = SUPERSAMPLE * int(size_h * height)
-        sprite_w = SUPERSAMPLE * int(size_w * height)
+        sprite_h = ss * int(size_h * height)
+        sprite_w = ss * int(size_w * height)
         sprites.append({
             "mask": sprite_mask(shape, sprite_h, sprite_w),
-            "pixels": texture(rng, sprite_h, sprite_w, tint, cell),
-            "x": to_ss(round(pos_x * width), "position"),
-            "y": to_ss(round(pos_y * height), "position"),
-            "vx": to_ss(vel_x, "motion"),
-            "vy": to_ss(vel_y, "motion"),
+            "pixels": texture(rng, sprite_h, sprite_w, tint, cell, ss),
+            "x": to_ss(round(pos_x * width), "position", ss),
+            "y": to_ss(round(pos_y * height), "position", ss),
+            "vx": vel_x * ss,
+            "vy": vel_y * ss,
         })
 
+    # Sprite positions are rounded to the supersampled grid, exact at the default supersampling
     frames = []
     for k in range(count):
         x = start_x + step_x * k
         y = start_y + step_y * k
-        canvas = background[y:y + SUPERSAMPLE * height, x:x + SUPERSAMPLE * width].copy()
+        canvas = background[y:y + ss * height, x:x + ss * width].copy()
         for sprite in sprites:
-            place_sprite(canvas, sprite, sprite["x"] + sprite["vx"] * k,
-                         sprite["y"] + sprite["vy"] * k)
-        frames.append(box_down(canvas))
+            place_sprite(canvas, sprite, sprite["x"] + int(round(sprite["vx"] * k)),
+                         sprite["y"] + int(round(sprite["vy"] * k)))
+        frames.append(box_down(canvas, ss))
     return frames
 
 
@@ -271,6 +284,8 @@ def main():
             frames = render_pan(case)
         elif case["source"] == "sprites":
             frames = render_sprites(case)
+        elif case["source"] == "noise":
+            frames = render_noise(case)
         else:
             sys.exit(f"unknown source {case['source']}")
         write_case(case, frames, args.out_dir, args.hex)

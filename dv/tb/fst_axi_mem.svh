@@ -16,6 +16,7 @@ class fst_axi_mem;
     bit one_time;
     bit on_read;
     bit on_write;
+    int id;
     int unsigned hits;
   } region_t;
 
@@ -78,6 +79,14 @@ class fst_axi_mem;
   longint unsigned write_errors;
   longint unsigned outside_reads;
   int unsigned max_reads_out;
+  longint unsigned first_read_cycle[1<<AXI_ID_W];
+  longint unsigned last_read_cycle[1<<AXI_ID_W];
+
+  // First injected error, as the block should capture it
+  bit error_seen;
+  logic [AXI_ADDR_W-1:0] error_addr;
+  int error_id;
+  bit error_write;
 
   function new(virtual fst_axi_if vif);
     this.vif = vif;
@@ -101,6 +110,17 @@ class fst_axi_mem;
     write_errors = 0;
     outside_reads = 0;
     max_reads_out = 0;
+    foreach (first_read_cycle[i]) first_read_cycle[i] = 0;
+    foreach (last_read_cycle[i]) last_read_cycle[i] = 0;
+    error_seen = 1'b0;
+  endfunction
+
+  function void note_error(logic [AXI_ADDR_W-1:0] addr, int id, bit write);
+    if (error_seen) return;
+    error_seen  = 1'b1;
+    error_addr  = addr;
+    error_id    = write ? 0 : id;
+    error_write = write;
   endfunction
 
   function void idle();
@@ -177,8 +197,9 @@ class fst_axi_mem;
   endfunction
 
   // Error regions and registered buffers
+  // A region with id -1 fails reads of every ID, otherwise reads of that ID only
   function void add_error(logic [AXI_ADDR_W-1:0] lo, logic [AXI_ADDR_W-1:0] hi, logic [1:0] resp,
-                          bit one_time, bit on_read = 1, bit on_write = 0);
+                          bit one_time, bit on_read = 1, bit on_write = 0, int id = -1);
     region_t r;
     r.lo = lo;
     r.hi = hi;
@@ -186,6 +207,7 @@ class fst_axi_mem;
     r.one_time = one_time;
     r.on_read = on_read;
     r.on_write = on_write;
+    r.id = id;
     r.hits = 0;
     regions.push_back(r);
   endfunction
@@ -205,8 +227,28 @@ class fst_axi_mem;
     ws_hi = base + NUM_SLOTS * WS_SLOT_SIZE;
   endfunction
 
+  // With a frame size set, only the workspace areas that a frame of that size fills are inside
+  int unsigned ws_frame_width  = 0;
+  int unsigned ws_frame_height = 0;
+
+  function bit inside_workspace(logic [AXI_ADDR_W-1:0] addr);
+    int unsigned offset = (addr - ws_lo) % WS_SLOT_SIZE;
+    int unsigned rows = (ws_frame_height + 15) / 16;
+    int unsigned luma_pitch = (ws_frame_width / 2 + 63) / 64 * 64;
+    int unsigned stat_pitch = (2 * (ws_frame_width / 16) + 63) / 64 * 64;
+    int unsigned field_pitch = (4 * (ws_frame_width / 16) + 63) / 64 * 64;
+    if (ws_frame_width == 0) return 1'b1;
+    if (offset < WS_LUMA_OFS + luma_pitch * (ws_frame_height / 2)) return 1'b1;
+    if (offset >= WS_BSTAT_OFS && offset < WS_BSTAT_OFS + stat_pitch * rows) return 1'b1;
+    if (offset >= WS_SMAP_OFS && offset < WS_SMAP_OFS + 64 * rows) return 1'b1;
+    if (offset >= WS_FREC_OFS && offset < WS_FREC_OFS + 128) return 1'b1;
+    if (offset >= WS_FWD_OFS && offset < WS_FWD_OFS + field_pitch * rows) return 1'b1;
+    if (offset >= WS_BWD_OFS && offset < WS_BWD_OFS + field_pitch * rows) return 1'b1;
+    return offset >= WS_PREC_OFS && offset < WS_PREC_OFS + 64;
+  endfunction
+
   function bit inside_buffers(logic [AXI_ADDR_W-1:0] addr);
-    if (addr >= ws_lo && addr + LINE_BYTES <= ws_hi) return 1'b1;
+    if (addr >= ws_lo && addr + LINE_BYTES <= ws_hi) return inside_workspace(addr);
     foreach (buffers[i]) begin
       longint offset = longint'(addr) - longint'(buffers[i].base);
       if (offset >= 0) begin
@@ -218,13 +260,16 @@ class fst_axi_mem;
     return 1'b0;
   endfunction
 
-  function logic [1:0] lookup_error(logic [AXI_ADDR_W-1:0] addr, bit write, output bit persistent);
+  function logic [1:0] lookup_error(logic [AXI_ADDR_W-1:0] addr, bit write, output bit persistent,
+                                    input int id = -1);
     persistent = 1'b1;
     foreach (regions[i]) begin
+      if (!write && regions[i].id >= 0 && regions[i].id != id) continue;
       if (addr >= regions[i].lo && addr < regions[i].hi && (write ? regions[i].on_write : regions[i].on_read)) begin
         if (regions[i].one_time && regions[i].hits != 0) continue;
         regions[i].hits++;
         persistent = !regions[i].one_time;
+        note_error(addr, id, write);
         return regions[i].resp;
       end
     end
@@ -262,9 +307,11 @@ class fst_axi_mem;
       read_t r;
       r.addr = vif.araddr;
       r.due  = cycle + latency - 1;
-      r.resp = lookup_error(vif.araddr, 1'b0, r.persistent);
+      r.resp = lookup_error(vif.araddr, 1'b0, r.persistent, int'(vif.arid));
       r.beat = 0;
       if (r.resp != RESP_OKAY) read_errors++;
+      if (first_read_cycle[vif.arid] == 0) first_read_cycle[vif.arid] = cycle;
+      last_read_cycle[vif.arid] = cycle;
       reads[vif.arid].push_back(r);
       reads_accepted[vif.arid]++;
       reads_out++;

@@ -50,6 +50,9 @@ class fst_stream_cfg;
   int unsigned max_outputs = 400;
   int unsigned min_checked = 1;
   bit check_pixels = 1'b1;
+  bit allow_undefined = 1'b0;
+  int unsigned pace_limit = 40000;
+  int unsigned min_pairs = 0;
   longint unsigned idle_limit = 100000;
 
   // Fills the frame list at one size and rate
@@ -107,6 +110,7 @@ class fst_env;
   logic [31:0] last_irq_status;
   int unsigned enable_state;
   int unsigned model_checked_reads;
+  logic [31:0] mode_ctrl_written = 32'h0000_8000;
 
   fst_hooks hooks;
 
@@ -141,11 +145,13 @@ class fst_env;
     lite.idle();
     repeat (cycles) @(posedge ctl.clk);
     fst_model_reset();
+    scoreboard.link.pending_unknown.delete();
     ctl.rst_n <= 1'b1;
     @(posedge ctl.clk);
     lite.idle();
     lite.blocked = 1'b0;
     enable_state = 0;
+    mode_ctrl_written = 32'h0000_8000;
   endtask
 
   // Register access mirrored in the model
@@ -157,6 +163,7 @@ class fst_env;
     if (epoch != my_epoch) return;
     expected = fst_model_reg_write(addr, data, strb, $isunknown(resp) ? -1 : int'(resp));
     if (addr == REG_CTRL && strb == 4'hF) enable_state = data[CTRL_ENABLE];
+    if (addr == REG_MODE_CTRL && strb == 4'hF && resp == RESP_OKAY) mode_ctrl_written = data;
     if (!$isunknown(resp) && resp != 2'(expected))
       tb_error($sformatf(
                "write %03h = %08h: resp %0d, model expects %0d", addr, data, resp, expected));
@@ -268,6 +275,7 @@ class fst_env;
     current_in_period = RST_IN_PERIOD;
     current_pts_gap = RST_PTS_GAP;
     mem.set_workspace(cfg.ws_base);
+    scoreboard.link.ws_base = cfg.ws_base;
     reg_write_ok(REG_WS_BASE, cfg.ws_base);
     reg_write_ok(REG_OUT_PERIOD, cfg.out_period);
     reg_write_ok(REG_IRQ_ENABLE, 32'h1 << IRQ_OUT_FRAME);
@@ -411,5 +419,32 @@ class fst_env;
           ));
     if (scoreboard.link.writes_checked == 0)
       tb_error("no workspace write was checked against the model");
+    if (scoreboard.undefined_pixels != 0 && !cfg.allow_undefined)
+      tb_error($sformatf(
+               "%0d expected pixels undefined by the model with no one-time read error injected",
+               scoreboard.undefined_pixels
+               ));
+    if (scoreboard.link.pair_records != 0 || cfg.min_pairs != 0) begin
+      tb_info($sformatf(
+              "fields: %0d pair records (%0d bad), %0d field writes checked, %0d not checked (%0d of bad pairs)",
+              scoreboard.link.pair_records,
+              scoreboard.link.pair_records_bad,
+              scoreboard.link.field_writes_checked,
+              scoreboard.link.field_writes_unknown,
+              scoreboard.link.open_writes
+              ));
+      scoreboard.report_plans();
+    end
+    if (scoreboard.link.unresolved() != 0)
+      tb_error($sformatf(
+               "%0d field writes not checked by the model and never closed by a pair record",
+               scoreboard.link.unresolved()
+               ));
+    if (scoreboard.link.pair_records < cfg.min_pairs)
+      tb_error($sformatf(
+               "%0d pair records written, at least %0d expected",
+               scoreboard.link.pair_records,
+               cfg.min_pairs
+               ));
   endtask
 endclass

@@ -19,6 +19,17 @@ class fst_scoreboard;
   int unsigned seen[int unsigned];
   fst_out_frame announced[$];
 
+  // Plans of the interpolated frames, from the model
+  int unsigned undefined_pixels;
+  int unsigned planned_frames;
+  int unsigned moving_blocks;
+  int unsigned mode_blocks[10];
+  int unsigned side_blocks[3];
+  int unsigned substituted_blocks[3];
+  int unsigned bound_blocks;
+  int unsigned mixed_vertical_frames;
+  int unsigned policy_frames[8];
+
   function new(fst_env env);
     this.env = env;
     link = new();
@@ -37,6 +48,60 @@ class fst_scoreboard;
     seen_b.delete();
     seen.delete();
     announced.delete();
+    undefined_pixels = 0;
+    planned_frames = 0;
+    moving_blocks = 0;
+    mode_blocks = '{default: 0};
+    side_blocks = '{default: 0};
+    substituted_blocks = '{default: 0};
+    bound_blocks = 0;
+    mixed_vertical_frames = 0;
+    policy_frames = '{default: 0};
+  endfunction
+
+  // Tallies what the model planned for one output frame, so tests can show their premise
+  function void tally_plan(int unsigned number, int unsigned size, int unsigned policy);
+    int unsigned columns = size[11:0] / 16;
+    int unsigned rows = (size[27:16] + 15) / 16;
+    int vx, vy, mode, side, substitute;
+    int first_vy = 0;
+    bit mixed = 1'b0;
+    bit any = 1'b0;
+    for (int by = 0; by < int'(rows); by++)
+    for (int bx = 0; bx < int'(columns); bx++) begin
+      if (fst_model_out_block(number, bx, by, vx, vy, mode, side, substitute) != FST_OK) return;
+      if (!any) first_vy = vy;
+      any = 1'b1;
+      if (vy != first_vy) mixed = 1'b1;
+      if (vx != 0 || vy != 0) moving_blocks++;
+      if (mode >= 0 && mode < 10) mode_blocks[mode]++;
+      if (side >= 0 && side < 3) side_blocks[side]++;
+      if (substitute >= 0 && substitute < 3) substituted_blocks[substitute]++;
+      // A forced median or soft-switching block beyond the two-row bound falls back to mode 1
+      if (policy >= 2 && policy <= 5 && mode == 1) bound_blocks++;
+    end
+    if (!any) return;
+    planned_frames++;
+    policy_frames[policy]++;
+    if (mixed) mixed_vertical_frames++;
+  endfunction
+
+  function void report_plans();
+    tb_info($sformatf(
+            "plans: %0d frames, %0d moving blocks, modes %0d/%0d/%0d/%0d/%0d, side A %0d B %0d, substituted left %0d zero %0d, %0d frames with mixed vertical vectors",
+            planned_frames,
+            moving_blocks,
+            mode_blocks[1],
+            mode_blocks[2],
+            mode_blocks[3],
+            mode_blocks[4],
+            mode_blocks[5],
+            side_blocks[1],
+            side_blocks[2],
+            substituted_blocks[1],
+            substituted_blocks[2],
+            mixed_vertical_frames
+            ));
   endfunction
 
   // Waits until the frames the next output needs have been ingested, so it finds its pair
@@ -53,7 +118,7 @@ class fst_scoreboard;
     end
     if (need >= int'(env.posted)) need = int'(env.posted) - 1;
     need_seq = fst_model_frame_seq(need);
-    while (spent < 40000 && env.epoch == my_epoch) begin
+    while (spent < env.cfg.pace_limit && env.epoch == my_epoch) begin
       env.lite.read(REG_FRAME_STAT, stat, resp);
       env.lite.read(REG_STATUS, status, resp);
       if (need_seq >= 0 && 16'(stat[31:16] - 16'(need_seq)) < 16'h8000 && !status[17] && !status[16])
@@ -103,6 +168,7 @@ class fst_scoreboard;
     logic [1:0] resp;
     int unsigned expected_seq_a, expected_seq_b, expected_phase, expected_flags, expected_size;
     int result;
+    int unsigned policy;
     longint unsigned progress = env.ctl.cycle;
 
     while (env.epoch == my_epoch && !env.stream_done) begin
@@ -188,10 +254,12 @@ class fst_scoreboard;
       seen[seq[15:0]] = 1;
       records++;
 
+      policy = env.mode_ctrl_written[2:0];
       env.hooks.after_record(records - 1);
       if (env.cfg.paced) pace(my_epoch);
       if (env.epoch != my_epoch) return;
       announce(records - 1, expected_size);
+      if (!flags[OFLAG_LONE]) tally_plan(records - 1, expected_size, policy);
 
       if (records >= env.cfg.max_outputs || fst_model_out_a_index() >= int'(env.cfg.num_frames) - 2)
         env.stream_done = 1;
@@ -213,6 +281,7 @@ class fst_scoreboard;
         frame.expected[y*frame.width+x] = fst_model_out_pixel(number, x, y);
         if (frame.expected[y*frame.width+x] < 0) frame.undefined++;
       end
+      undefined_pixels += frame.undefined;
     end
     env.sink.expected.push_back(frame);
     announced.push_back(frame);

@@ -12,6 +12,7 @@ package fst_tb_pkg;
   `include "fst_env.svh"
   `include "fst_tests.svh"
   `include "fst_tests_video.svh"
+  `include "fst_tests_me.svh"
 
   // Test names as given with +TEST
   function automatic fst_test create_test(string name, fst_env env);
@@ -168,7 +169,16 @@ package fst_tb_pkg;
         fst_test_video_pts_gap pts_gap = new(name, env);
         return pts_gap;
       end
-      default: return null;
+      "perf_me_4k", "perf_4k_vec": begin
+        fst_test_perf_me perf_me = new(name, env);
+        return perf_me;
+      end
+      default: begin
+        fst_test_me me;
+        if (name.len() < 4 || name.substr(0, 2) != "me_") return null;
+        me = new(name, env);
+        return me;
+      end
     endcase
   endfunction
 endpackage

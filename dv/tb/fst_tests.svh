@@ -53,6 +53,65 @@ class fst_test extends fst_hooks;
     write_resp(REG_DESC_POST, 32'($urandom), expected);
   endtask
 
+  // Holds a transfer valid through reset, and expects it taken in the first cycle after
+  task reset_with_access(bit write);
+    virtual fst_axil_if vif = env.lite.vif;
+    int unsigned waited = 0;
+    env.epoch++;
+    env.lite.blocked = 1'b1;
+    env.ctl.rst_n <= 1'b0;
+    env.lite.idle();
+    repeat (3) @(posedge env.ctl.clk);
+    env.lite.idle();
+    @(posedge env.ctl.clk);
+    if (write) begin
+      vif.awvalid <= 1'b1;
+      vif.awaddr  <= REG_IRQ_ENABLE;
+      vif.wvalid  <= 1'b1;
+      vif.wdata   <= 32'h15;
+      vif.wstrb   <= 4'hF;
+      vif.bready  <= 1'b1;
+    end else begin
+      vif.arvalid <= 1'b1;
+      vif.araddr  <= REG_ID;
+      vif.rready  <= 1'b1;
+    end
+    repeat (5) begin
+      @(posedge env.ctl.clk);
+      if (vif.awready || vif.wready || vif.arready) tb_error("AXI4-Lite ready high during reset");
+    end
+    fst_model_reset();
+    env.scoreboard.link.pending_unknown.delete();
+    env.ctl.rst_n <= 1'b1;
+
+    // The next edge ends the first cycle out of reset
+    for (int edge_count = 0; edge_count < 100; edge_count++) begin
+      @(posedge env.ctl.clk);
+      if (vif.awvalid && vif.awready) vif.awvalid <= 1'b0;
+      if (vif.wvalid && vif.wready) vif.wvalid <= 1'b0;
+      if (vif.arvalid && vif.arready) vif.arvalid <= 1'b0;
+      if (edge_count == 0) begin
+        if (write && !(vif.awready && vif.wready))
+          tb_error("write not accepted in the first cycle after reset");
+        if (!write && !vif.arready) tb_error("read not accepted in the first cycle after reset");
+      end
+      if (write ? (vif.bvalid && vif.bready) : (vif.rvalid && vif.rready)) break;
+    end
+    if (write) begin
+      if (!vif.bvalid || vif.bresp != RESP_OKAY)
+        tb_error("no OKAY response to the write after reset");
+      void'(fst_model_reg_write(REG_IRQ_ENABLE, 32'h15, 4'hF, int'(vif.bresp)));
+    end else if (!vif.rvalid || vif.rresp != RESP_OKAY || vif.rdata != ID_VALUE)
+      tb_error($sformatf(
+               "read after reset: valid %0b resp %0d data %08h", vif.rvalid, vif.rresp, vif.rdata));
+    @(posedge env.ctl.clk);
+    env.lite.idle();
+    env.enable_state = 0;
+    env.mode_ctrl_written = 32'h0000_8000;
+    @(posedge env.ctl.clk);
+    env.lite.blocked = 1'b0;
+  endtask
+
   function logic [31:0] build_value();
     return {
       4'd0,
@@ -765,63 +824,6 @@ class fst_test_reset_traffic extends fst_test;
     super.new(name, env);
   endfunction
 
-  // Holds a transfer valid through reset, and expects it taken in the first cycle after
-  task reset_with_access(bit write);
-    virtual fst_axil_if vif = env.lite.vif;
-    int unsigned waited = 0;
-    env.epoch++;
-    env.lite.blocked = 1'b1;
-    env.ctl.rst_n <= 1'b0;
-    env.lite.idle();
-    repeat (3) @(posedge env.ctl.clk);
-    env.lite.idle();
-    @(posedge env.ctl.clk);
-    if (write) begin
-      vif.awvalid <= 1'b1;
-      vif.awaddr  <= REG_IRQ_ENABLE;
-      vif.wvalid  <= 1'b1;
-      vif.wdata   <= 32'h15;
-      vif.wstrb   <= 4'hF;
-      vif.bready  <= 1'b1;
-    end else begin
-      vif.arvalid <= 1'b1;
-      vif.araddr  <= REG_ID;
-      vif.rready  <= 1'b1;
-    end
-    repeat (5) begin
-      @(posedge env.ctl.clk);
-      if (vif.awready || vif.wready || vif.arready) tb_error("AXI4-Lite ready high during reset");
-    end
-    fst_model_reset();
-    env.ctl.rst_n <= 1'b1;
-
-    // The next edge ends the first cycle out of reset
-    for (int edge_count = 0; edge_count < 100; edge_count++) begin
-      @(posedge env.ctl.clk);
-      if (vif.awvalid && vif.awready) vif.awvalid <= 1'b0;
-      if (vif.wvalid && vif.wready) vif.wvalid <= 1'b0;
-      if (vif.arvalid && vif.arready) vif.arvalid <= 1'b0;
-      if (edge_count == 0) begin
-        if (write && !(vif.awready && vif.wready))
-          tb_error("write not accepted in the first cycle after reset");
-        if (!write && !vif.arready) tb_error("read not accepted in the first cycle after reset");
-      end
-      if (write ? (vif.bvalid && vif.bready) : (vif.rvalid && vif.rready)) break;
-    end
-    if (write) begin
-      if (!vif.bvalid || vif.bresp != RESP_OKAY)
-        tb_error("no OKAY response to the write after reset");
-      void'(fst_model_reg_write(REG_IRQ_ENABLE, 32'h15, 4'hF, int'(vif.bresp)));
-    end else if (!vif.rvalid || vif.rresp != RESP_OKAY || vif.rdata != ID_VALUE)
-      tb_error($sformatf(
-               "read after reset: valid %0b resp %0d data %08h", vif.rvalid, vif.rresp, vif.rdata));
-    @(posedge env.ctl.clk);
-    env.lite.idle();
-    env.enable_state = 0;
-    @(posedge env.ctl.clk);
-    env.lite.blocked = 1'b0;
-  endtask
-
   task body();
     env.cfg.uniform(10, 128, 64, 3000);
     if (!env.cfg.randomize()) tb_error("stream settings did not randomize");
@@ -923,6 +925,7 @@ class fst_test_bus_error extends fst_test;
       "tile_once": begin
         line_addr = env.buffer_of(2) + 33 * env.stride_of(128) + 64;
         env.mem.add_error(line_addr, line_addr + 64, RESP_DECERR, 1'b1);
+        env.cfg.allow_undefined = 1'b1;
         cause = ERR_TILE_READ;
       end
       // An even row is read by ingest first

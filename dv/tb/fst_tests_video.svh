@@ -282,6 +282,7 @@ class fst_test_video extends fst_test;
       env.wait_cycles(64);
     end
     fst_model_queue_level(int'(data[2:0]));
+    env.hooks.before_post(index);
     env.reg_write(REG_DESC_POST, 32'h0, resp);
     tb_debug($sformatf(
              "posted frame %0d at %08h pts %09h resp %0d", index, base, env.cfg.pts[index], resp));
