@@ -85,6 +85,16 @@ module dpi_smoke;
     check(fst_model_out_block(0, 0, 0, vx, vy, mode, side, substitute) == FST_UNKNOWN,
           "LONE frame has no plan");
 
+    // estimation of two black 64x64 planes: zero vectors at full confidence
+    check(fst_model_me_pair(32'h0200_0000, 32'h0200_0000, 64, 32'h0210_0000, 64, 0, 0, 0, 64, 64,
+                            64, 96, 48, 512, 1, 0) == FST_OK, "estimation");
+    check(fst_model_me_raw(1, 3, 3, vx, vy, result) == FST_OK && vx == 0 && vy == 0 && result == 0,
+          "raw vector");
+    check(fst_model_me_record(0, 2, 1) == 32'hff00_0000, "field record");
+    check(fst_model_me_pair_word(0) == 2 && fst_model_me_pair_word(2) == 16 * 255, "pair words");
+    check(fst_model_me_row_candidates(0, 0) == 4 * 15, "row candidates");
+    check(fst_model_me_path(1, 0, 0) == 1, "block path, predictors only");
+
     check(fst_model_luma10(32'h3ff0_0000) == 308, "luma");
     check(fst_model_mode_pixel(1, 100, 300, 0, 0, 128) == 200, "mode pixel");
     check(fst_model_overlap(80, 160, 3, 0, 0) == 110, "overlap");

@@ -92,4 +92,20 @@ import "DPI-C" function int fst_model_out_block(input int unsigned number, input
                                                 output int mode, output int side,
                                                 output int substitute);
 
+// Motion estimation and post-processing, block paths 0 static, 1 predictors only, 2 step
+// search, 3 main path and step search
+import "DPI-C" function int fst_model_me_pair(
+  input int unsigned a_plane, input int unsigned b_plane, input int pitch,
+  input int unsigned bstat, input int bstat_pitch, input int prev_valid,
+  input int unsigned prev_fwd, input int unsigned prev_bwd, input int field_pitch,
+  input int width, input int height, input int range_x, input int range_y, input int me_thresh,
+  input int bidir_en, input int pair_bad);
+import "DPI-C" function int fst_model_me_raw(input int field, input int bx, input int by,
+                                             output int vx, output int vy, output int sad);
+import "DPI-C" function int unsigned fst_model_me_record(input int field, input int bx,
+                                                         input int by);
+import "DPI-C" function int unsigned fst_model_me_pair_word(input int k);
+import "DPI-C" function int fst_model_me_row_candidates(input int field, input int by);
+import "DPI-C" function int fst_model_me_path(input int field, input int bx, input int by);
+
 `endif

@@ -10,6 +10,12 @@
 #define FRAME_STRIDE_ALIGN 64u
 #define BUFFER_BASE 0x01000000u
 #define WS_BASE 0x80000000u
+#define NUM_SLOTS 5
+#define SLOT_SIZE 0x280000u
+#define BSTAT_OFFSET 0x200000u
+#define FWD_OFFSET 0x228000u
+#define BWD_OFFSET 0x248000u
+#define FIELD_VALID 0x2u
 
 typedef struct {
   int width;
@@ -73,6 +79,74 @@ static unsigned int *load_frame(const char *dir, int index, int pixels) {
                ((unsigned int)bytes[4 * k + 2] << 16) | ((unsigned int)bytes[4 * k + 3] << 24);
   free(bytes);
   return words;
+}
+
+static unsigned int round_up64(unsigned int bytes) { return (bytes + 63u) & ~63u; }
+
+static unsigned int slot_base(int index) {
+  return WS_BASE + (unsigned int)(index % NUM_SLOTS) * SLOT_SIZE;
+}
+
+static unsigned int read_reg(unsigned int addr) {
+  unsigned int data;
+  unsigned int mask;
+  fst_model_reg_read(addr, &data, &mask);
+  return data;
+}
+
+/* Luma plane and block statistics of a frame into its slot of the memory image */
+static void place_frame(int index, const sequence_t *seq) {
+  unsigned int luma_bytes = round_up64((unsigned int)seq->width / 2u) * (unsigned int)seq->height / 2u;
+  unsigned int bstat_bytes =
+      round_up64((unsigned int)seq->width / 8u) * (((unsigned int)seq->height + 15u) / 16u);
+  unsigned int offset;
+  unsigned int line[16];
+  for (offset = 0; offset < luma_bytes; offset += 64u) {
+    if (fst_model_expected_line(index, offset, line) != 0) {
+      fprintf(stderr, "frame %d: no luma line at 0x%06x\n", index, offset);
+      exit(1);
+    }
+    fst_model_mem_write_line(slot_base(index) + offset, line);
+  }
+  for (offset = 0; offset < bstat_bytes; offset += 64u) {
+    if (fst_model_expected_line(index, BSTAT_OFFSET + offset, line) != 0) {
+      fprintf(stderr, "frame %d: no statistics line at 0x%06x\n", index, offset);
+      exit(1);
+    }
+    fst_model_mem_write_line(slot_base(index) + BSTAT_OFFSET + offset, line);
+  }
+}
+
+/* Estimates the pair that ends with frame index and writes its fields into the frame's slot,
+ * as the block does, so the planner reads them at the output frame start */
+static void estimate_pair(int index, const sequence_t *seq) {
+  unsigned int range = read_reg(0x088);
+  int cols = seq->width / 16;
+  int rows = (seq->height + 15) / 16;
+  unsigned int field_pitch = round_up64(4u * (unsigned int)cols);
+  unsigned int slot = slot_base(index);
+  unsigned int before = slot_base(index - 1);
+  int field;
+  int bx;
+  int by;
+
+  if (index == 1) place_frame(0, seq);
+  place_frame(index, seq);
+  if (fst_model_me_pair(before, slot, (int)round_up64((unsigned int)seq->width / 2u),
+                        slot + BSTAT_OFFSET, (int)round_up64(2u * (unsigned int)cols), index > 1,
+                        before + FWD_OFFSET, before + BWD_OFFSET, (int)field_pitch, seq->width,
+                        seq->height, (int)(range & 0x7Fu), (int)((range >> 16) & 0x3Fu),
+                        (int)read_reg(0x08C), 1, 0) != 0) {
+    fprintf(stderr, "pair %d: estimation refused\n", index);
+    exit(1);
+  }
+  for (field = 0; field < 2; field++)
+    for (by = 0; by < rows; by++)
+      for (bx = 0; bx < cols; bx++)
+        fst_model_mem_write_word(slot + (field ? BWD_OFFSET : FWD_OFFSET) +
+                                     (unsigned int)by * field_pitch + 4u * (unsigned int)bx,
+                                 fst_model_me_record(field, bx, by));
+  fst_model_pair_field(index, slot, FIELD_VALID);
 }
 
 static void write_reg(unsigned int addr, unsigned int data) {
@@ -160,6 +234,7 @@ int main(int argc, char **argv) {
   int good = 0;
   double sum = 0.0;
   unsigned int number;
+  int estimated = 0;
 
   if (argc < 3) {
     fprintf(stderr, "usage: %s SEQUENCE_DIR RATE [MODE_POLICY [DUMP_DIR]]\n", argv[0]);
@@ -226,6 +301,11 @@ int main(int argc, char **argv) {
     int y;
     int x;
 
+    /* pairs up to two past the current A, so whichever pair this frame shows has fields */
+    while (estimated < seq.count && estimated <= fst_model_out_a_index() + 2) {
+      if (estimated > 0) estimate_pair(estimated, &seq);
+      estimated++;
+    }
     fst_model_out_start(0xC0, &seq_a, &seq_b, &phase, &flags, &size);
     if (dump) dump_output(dump, number, &seq, seq_a, seq_b, phase, flags);
     a = fst_model_out_a_index();

@@ -717,6 +717,84 @@ static void test_flow(void) {
         "flow: output 1 block (2, 2)");
 }
 
+/* Top-level flow with a pan: the write checks must follow the library call on the same
+ * memory image, which needs the slot of each frame, the previous records as written and the
+ * settings of B. Frames 128x64 move 6 pixels right per frame over a hashed texture. */
+static unsigned int texture(int x, int y) {
+  unsigned int h = (unsigned int)(x * 374761393 + y * 668265263);
+  h = (h ^ (h >> 13)) * 1274126177u;
+  return ((h >> 8) & 0x3FFu) * 0x100401u;
+}
+
+static void test_flow_pan(void) {
+  static const unsigned int regions[4][2] = {
+      {0x000000u, 32}, {0x200000u, 4}, {0x220000u, 4}, {0x224000u, 2}};
+  unsigned int line[16];
+  int index;
+  int region;
+  int k;
+  int x;
+  int y;
+
+  fst_model_init(1, 1, 1, 3840, 2160);
+  fst_model_reg_write(0x024, WS, 0xF, -1);
+  fst_model_reg_write(0x080, 128u | (64u << 16), 0xF, -1);
+  fst_model_reg_write(0x088, 40u | (20u << 16), 0xF, -1);
+  fst_model_reg_write(0x08C, 100u, 0xF, -1);
+  for (index = 0; index < 4; index++) {
+    unsigned int base = FRAME_BASE + (unsigned int)index * 0x10000u;
+    for (y = 0; y < 64; y++)
+      for (x = 0; x < 128; x++)
+        fst_model_mem_write_word(base + (unsigned int)y * 512u + 4u * (unsigned int)x,
+                                 texture(x / 3 - 2 * index, y / 3));
+    fst_model_reg_write(0x040, base, 0xF, -1);
+    fst_model_reg_write(0x044, 512u, 0xF, -1);
+    fst_model_reg_write(0x048, 1500u * (unsigned int)index, 0xF, -1);
+    fst_model_reg_write(0x050, 0, 0xF, -1);
+  }
+
+  for (index = 0; index < 4; index++) {
+    unsigned int slot = WS + (unsigned int)index * SLOT_BYTES;
+    int ok = 1;
+    for (region = 0; region < 4; region++)
+      for (k = 0; k < (int)regions[region][1]; k++) {
+        unsigned int offset = regions[region][0] + 64u * (unsigned int)k;
+        if (fst_model_expected_line(index, offset, line) != FST_OK) ok = 0;
+        fst_model_mem_write_line(slot + offset, line);
+        if (write_line(slot + offset, line) != FST_OK) ok = 0;
+      }
+    CHECK(ok, "flow pan: ingest of frame %d", index);
+    if (index == 0) continue;
+
+    /* the library call on the same image gives the lines the block must write */
+    {
+      unsigned int before = slot - SLOT_BYTES;
+      int field;
+      int row;
+      int moving = 0;
+      ok = fst_model_me_pair(before, slot, 64, slot + 0x200000u, 64, index > 1,
+                             before + 0x228000u, before + 0x248000u, 64, 128, 64, 40, 20, 100, 1,
+                             0) == FST_OK;
+      for (field = 0; field < 2; field++)
+        for (row = 0; row < 4; row++) {
+          memset(line, 0, sizeof line);
+          for (k = 0; k < 8; k++) {
+            line[k] = fst_model_me_record(field, k, row);
+            if (line[k] & 0xFFFFu) moving++;
+          }
+          if (write_line(slot + (field ? 0x248000u : 0x228000u) + 64u * (unsigned int)row,
+                         line) != FST_OK)
+            ok = 0;
+        }
+      memset(line, 0, sizeof line);
+      for (k = 0; k < 16; k++) line[k] = fst_model_me_pair_word(k);
+      if (write_line(slot + 0x268000u, line) != FST_OK) ok = 0;
+      CHECK(ok && moving > 0, "flow pan: pair %d (%d moving records), %s", index, moving,
+            fst_model_last_error());
+    }
+  }
+}
+
 int main(void) {
   fst_model_init(1, 1, 1, 3840, 2160);
   test_integer_shift();
@@ -732,6 +810,7 @@ int main(void) {
   test_classes();
   test_pair_words();
   test_flow();
+  test_flow_pan();
   printf("%d passed, %d failed\n", passed, failed);
   return failed != 0;
 }
