@@ -403,4 +403,115 @@ module fst_frc_top
       .i_mem_bresp    (i_mem_bresp)
   );
 
+`ifndef SYNTHESIS
+  // Frame structure at the stream
+  localparam int unsigned SIZE_Q = 4;
+  localparam int unsigned BEAT_X_W = SIZE_W - 2;
+
+  logic [SIZE_Q-1:0][2*SIZE_W-1:0] inv_size_q_r;
+  logic [2:0] inv_size_count_r;
+  logic [BEAT_X_W-1:0] inv_beat_x_r;
+  logic [SIZE_W-1:0] inv_line_y_r;
+  logic inv_ofr_push;
+  logic inv_beat;
+  logic [SIZE_W-1:0] inv_width;
+  logic [SIZE_W-1:0] inv_height;
+  logic inv_line_end;
+  logic inv_frame_end;
+  logic inv_first_exp;
+
+  assign inv_ofr_push = ofr_valid && ofr_ready;
+  assign inv_beat = o_vid_tvalid && i_vid_tready;
+  assign {inv_width, inv_height} = inv_size_q_r[0];
+  assign inv_line_end = inv_beat_x_r == BEAT_X_W'((inv_width >> 2) - 1'b1);
+  assign inv_frame_end = inv_line_end && inv_line_y_r == inv_height - 1'b1;
+  assign inv_first_exp = inv_beat_x_r == '0 && inv_line_y_r == '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inv_size_q_r <= '0;
+      inv_size_count_r <= '0;
+      inv_beat_x_r <= '0;
+      inv_line_y_r <= '0;
+    end else begin
+      if (inv_beat && inv_frame_end) begin
+        for (int k = 0; k < SIZE_Q - 1; k++) begin
+          inv_size_q_r[k] <= inv_size_q_r[k+1];
+        end
+      end
+      if (inv_ofr_push) begin
+        inv_size_q_r[3'(inv_size_count_r) - 3'(inv_beat && inv_frame_end)] <=
+            {ofr_ctx.width, ofr_ctx.height};
+      end
+      inv_size_count_r <= inv_size_count_r + 3'(inv_ofr_push) - 3'(inv_beat && inv_frame_end);
+      if (inv_beat) begin
+        inv_beat_x_r <= inv_line_end ? '0 : inv_beat_x_r + 1'b1;
+        if (inv_line_end) begin
+          inv_line_y_r <= inv_frame_end ? '0 : inv_line_y_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Reads issued and returned at the memory port
+  localparam int unsigned NUM_IDS = 1 << AXI_ID_W;
+
+  logic [NUM_IDS-1:0][6:0] inv_rd_out_r;
+  logic [7:0] inv_rd_total;
+  logic inv_ar;
+  logic inv_r_last;
+
+  assign inv_ar = o_mem_arvalid && i_mem_arready;
+  assign inv_r_last = i_mem_rvalid && o_mem_rready && i_mem_rlast;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inv_rd_out_r <= '0;
+    end else begin
+      for (int id = 0; id < NUM_IDS; id++) begin
+        inv_rd_out_r[id] <= inv_rd_out_r[id] + 7'(inv_ar && o_mem_arid == AXI_ID_W'(id)) -
+            7'(inv_r_last && i_mem_rid == AXI_ID_W'(id));
+      end
+    end
+  end
+
+  always_comb begin
+    inv_rd_total = '0;
+    for (int id = 0; id < NUM_IDS; id++) begin
+      inv_rd_total += 8'(inv_rd_out_r[id]);
+    end
+  end
+
+  a_frame_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_beat |-> inv_size_count_r != '0);
+  a_size_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    inv_size_count_r < 3'(SIZE_Q) || !inv_ofr_push);
+  a_first_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    inv_beat |-> o_vid_tuser[0] == inv_first_exp);
+  a_line_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    inv_beat |-> o_vid_tlast == inv_line_end);
+  a_read_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_mem_rvalid |-> inv_rd_out_r[i_mem_rid] != '0);
+  a_read_consumed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mem_rvalid |-> o_mem_rready);
+  a_read_total :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(inv_rd_total) <= MAX_READS);
+
+`ifdef FORMAL
+  // One-expression forms for the proof flow
+  f_first_beat :
+  assert property (@(posedge i_clk) !i_rst_n || !inv_beat || o_vid_tuser[0] == inv_first_exp);
+  f_line_end :
+  assert property (@(posedge i_clk) !i_rst_n || !inv_beat || o_vid_tlast == inv_line_end);
+  f_read_expected :
+  assert property (@(posedge i_clk) !i_rst_n || !i_mem_rvalid || inv_rd_out_r[i_mem_rid] != '0);
+  f_read_total :
+  assert property (@(posedge i_clk) !i_rst_n || 32'(inv_rd_total) <= MAX_READS);
+`endif
+`endif
+
 endmodule
