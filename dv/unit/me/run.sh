@@ -79,6 +79,11 @@ if build bidir -GBIDIR_EN=1; then
   run bidir err 8
   run bidir reset 9
   run bidir perf 10
+  run bidir sprite 15
+  run bidir sizes 16
+  run bidir noise 17
+  run bidir flat 18
+  run bidir reset 19
 else
   failed=$((failed + 1))
 fi
@@ -87,6 +92,8 @@ if wait $fwd_build; then
   run fwd sprite 12
   run fwd noise 13
   run fwd ranges 14
+  run fwd sizes 20
+  run fwd err 21
 else
   failed=$((failed + 1))
 fi
