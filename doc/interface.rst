@@ -537,7 +537,8 @@ The workspace is a DRAM area of five slots at ``WS_BASE``. Slot *k* starts at
 ``WS_BASE + k × 0x280000``. The scheduler gives each frame a slot from a free list when it
 takes the descriptor, lowest free slot number first, and frees the slot when the frame has
 retired, the next frame's ingest is done, and the estimation of the pair that starts with it
-has finished or will not run. Slots are freed in posting order. The layout inside a slot does not depend
+has finished or will not run. Slots are freed in posting order, except that a merged cadence
+repeat frees its slot as `Film cadence`_ says. The layout inside a slot does not depend
 on the frame size.
 
 .. list-table::
@@ -779,9 +780,13 @@ are 0.
        statistics or frame-record write
      - The beat's data is taken as zero and the frame is marked bad
      - bus address
-   * - SLVERR or DECERR on a field read, or on a field write
-     - The pair is marked bad. The planner reads a pair's field once for errors before it
-       plans from it, and a failed read there gives that output frame zero vectors
+   * - SLVERR or DECERR on an estimator read (search window on ID 6, statistics and temporal
+       rows on ID 7), or on a field write
+     - The pair being estimated is marked bad
+     - bus address
+   * - SLVERR or DECERR on a planner field read (ID 7)
+     - The planner reads a pair's field once for errors before it plans from it, and a failed
+       read gives that output frame zero vectors. The pair itself is not marked bad
      - bus address
 
 A bad frame is still ingested and used. Both pairs that include it are shown with zero vectors
@@ -910,7 +915,8 @@ SADF(2h) = SAD(h). Every SAD fits in 14 bits.
 
 **Static blocks.** A block whose statistics word in B's block statistics has the static bit
 set takes the vector (0, 0) and the SAD in bits 13:0 of that word in both fields, and no
-candidate is evaluated for it.
+candidate is evaluated for it. This holds whatever ``POWER_CTRL`` says, so the output settings
+never change a field.
 
 **Comparison rule.** Every other block keeps a best offset and its SAD. Candidates are
 evaluated in the order given below, and a candidate replaces the best only when its SAD is
@@ -1055,13 +1061,15 @@ Otherwise it uses the backward field: the block with stored vector w, which poin
 toward A, lands at (16bx + 8 + r(2\ :sup:`16` − α, w\ :sub:`x`), 16by + 8 +
 r(2\ :sup:`16` − α, w\ :sub:`y`)), and the output block takes v = −w. Without ``BIDIR_EN``
 the forward field is used at every phase and every class is normal. Here
-r(α, v) = (α·v + 2\ :sup:`15`) >> 16 with an arithmetic shift. The landing point is placed on
-the 16-pixel block grid, so a point inside the partial last block row counts for that row,
-and a point outside the grid lands nowhere.
+r(α, v) = (α·v + 2\ :sup:`15`) >> 16 with an arithmetic shift. A block lands on the output
+block that contains its landing point (x, y) when 0 ≤ x < width and 0 ≤ y < 16 × ceil(height/16),
+so a point inside the partial last block row, even below the last line, counts for that row.
+Any other point lands nowhere.
 
 Where several blocks land on one output block the highest confidence wins, then the smaller
 |v\ :sub:`x`| + |v\ :sub:`y`|, then the block that comes first in raster order. An output block
-that no block lands on takes the vector of the block at its own position. The class and
+that no block lands on takes the vector of the block at its own position (v = −w for the
+backward field). The class and
 confidence that choose the mode come with the vector: the winning block's, or for a hole the
 block's at the output block's own position. The displacements are then
 
@@ -1073,7 +1081,8 @@ side A at (16x + d\ :sub:`A,x`, 16y + d\ :sub:`A,y`) / 16 and side B likewise.
 To bound tile traffic, the planner charges every block of an output block row, in raster
 order, for the tiles it adds on each side, from the vectors alone. For each 64-pixel tile
 column *c* it keeps the range of frame rows [lo\ :sub:`c`, hi\ :sub:`c`] already charged in
-this block row, empty at the start of the row. A block needs, on one side, the rows from its
+this block row, empty at the start of the row. The lines of a block run from 16by to
+min(16by + 15, height − 1). A block needs, on one side, the rows from its
 first line's top tap row to its last line's bottom tap row, and the tile columns from its
 first pixel's left tap column to its last pixel's right tap column. The bottom row counts
 only with a non-zero vertical fraction and the right column only with a non-zero horizontal
