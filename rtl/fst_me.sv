@@ -75,7 +75,7 @@ module fst_me
   logic err_r;
 
   assign accept = i_est_valid && o_est_ready;
-  assign o_est_ready = state_r == T_IDLE;
+  assign o_est_ready = i_rst_n && state_r == T_IDLE;
 
   // Pair settings
   logic [BCOL_W-1:0] cols_r;
