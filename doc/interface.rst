@@ -191,7 +191,7 @@ Access types are RO (read only), RW, W1C (write one to clear) and WO (write only
      - RW
      - now
      - 0
-     - [0] ENABLE. [1] CNT_CLEAR: writing 1 clears every counter at 0x140 to 0x160; reads 0.
+     - [0] ENABLE. [1] CNT_CLEAR: writing 1 clears every counter at 0x140 to 0x164; reads 0.
    * - 0x00C
      - ``STATUS``
      - RO
@@ -438,6 +438,12 @@ Access types are RO (read only), RW, W1C (write one to clear) and WO (write only
      -
      - 0
      - Write bytes accepted
+   * - 0x164
+     - ``RD_BYTES_PLAN``
+     - RO
+     -
+     - 0
+     - Read bytes on ID 7 for the planner. ``RD_BYTES_FIELD`` counts the estimator's alone.
    * - 0x180
      - ``FRAME_STAT``
      - RO
@@ -623,8 +629,8 @@ Field records
 Each block of a field has a 32-bit little-endian record at
 ``slot + 0x228000 + by × pitch + 4 × bx`` (forward) or at 0x248000 (backward): [7:0]
 horizontal vector, [15:8] vertical vector, both two's complement in full-resolution pixels,
-[17:16] class (0 normal, 1 covered, 2 uncovered, 3 unreliable), [23:18] zero, [31:24]
-confidence. The pair record holds [0] bad, [1] field valid, in bytes 4 to 7 the number of
+[17:16] class (0 normal, 1 covered, 2 uncovered, 3 unreliable), [18] static (the block is
+static in B's block statistics), [23:19] zero, [31:24] confidence. The pair record holds [0] bad, [1] field valid, in bytes 4 to 7 the number of
 unreliable blocks and in bytes 8 to 11 the sum of the forward confidences (see
 `Vector post-processing`_).
 
@@ -722,6 +728,12 @@ Output frame record
    * - 7
      - PAIR_READY
      - *pair_ready(a)* after step 1
+   * - 8
+     - CUT
+     - Rule 1 of the fallback applied (see `Fallback`_)
+   * - 24:16
+     - FADE
+     - Fade level F used by the frame, 0 to 256
 
 For a LONE frame ``OUT_SEQ`` gives A's sequence number in both halves and ``OUT_PHASE`` is 0.
 The first output frame has ADVANCE clear and reports NEXT_INGESTED and PAIR_READY for frames 0
@@ -1029,6 +1041,7 @@ output SAD of the block itself.
 
 **Records.** The forward record at b holds M\ :sub:`F`\ (b), the class and the forward
 confidence, and the backward record M\ :sub:`G`\ (b), the class and the backward confidence.
+Both carry the block's static bit from B's block statistics.
 Every record of a row and the zero padding to the row pitch are written, in 64-byte lines, in
 any order. The pair record is written last, once every field write of the pair has been
 answered. Its word 0 holds [0] bad and [1] field valid (always 1), word 1 the number of
@@ -1175,6 +1188,58 @@ equal vectors cost nothing.
 Fallback
 ~~~~~~~~
 
-The fallback fades the vectors toward zero and the phase toward the nearer frame when the
-pair's confidence drops or a scene cut is seen, in ``FALLBACK_CTRL`` steps per output frame.
-It is specified together with its unit, which is not built yet.
+The fallback protects the output when the vectors cannot be trusted. It keeps a fade level F
+from 0 to 256, where 256 means full motion compensation and 0 means zero vectors. F is 256
+after reset and while ``FALLBACK_CTRL.enable`` is 0, and with the enable at 0 nothing below
+applies. At each output frame start that shows a pair, after the output settings are
+committed, the fallback takes the pair record of the pair (see `Vector post-processing`_) and
+frame B's scene-cut flag, and applies the first rule that matches:
+
+1. B has the scene-cut flag: the frame is shown as under mode policy 7 (a copy of A below
+   α = 2\ :sup:`15`, otherwise of B), and F becomes 0. The output therefore never
+   interpolates across a cut.
+2. The pair has a field set and is not bad: with n the number of blocks of the frame, U the
+   pair record's unreliable count and S its sum of forward confidences, the pair is *low*
+   when 4U > n or S < low × n, and *high* when it is not low and S ≥ high × n, with low and
+   high from ``FALLBACK_CTRL``. F becomes max(0, F − step) for a low pair and
+   min(256, F + step) for a high one, and otherwise keeps its value.
+3. Otherwise F keeps its value.
+
+Frames shown alone leave F as it is. Every frame's displacements are computed with the faded
+weights α\ :sub:`A` = (α · F + 128) >> 8 and α\ :sub:`B` = ((2\ :sup:`16` − α) · F + 128) >> 8
+in place of α and 2\ :sup:`16` − α:
+
+   d\ :sub:`A` = −((v · α\ :sub:`A` + 2048) >> 12), d\ :sub:`B` = (v · α\ :sub:`B` + 2048) >> 12
+
+The tile cap charges these faded displacements. Projection, the temporal weight w and the
+mode choice keep the unfaded α. With F = 256 the weights equal α and 2\ :sup:`16` − α, so a
+confident pair is interpolated exactly as without the fallback, and with F = 0 the frame is a
+linear blend. The fade level a frame used and whether rule 1 applied are in its output frame
+record.
+
+For example, with step 32 a pair that turns low at F = 256 reaches the linear blend after
+eight output frames, which is 67 ms at 120 Hz, and a cut followed by confident pairs returns
+to full motion compensation over the same eight frames.
+
+Power
+~~~~~
+
+Every unit's datapath clock runs only while the unit has work, through its own clock gate,
+and ``i_test_mode`` or ``POWER_CTRL`` bit 0 at 0 keeps every gate open. The SAD array's clock
+runs only while a candidate is in its pipeline, so static blocks, which take no candidates,
+cost no SAD cycles. ``SAD_EN_COUNT`` and ``INTERP_EN_COUNT`` count the cycles in which the SAD
+array's and the interpolator datapath's gates are enabled, test mode included.
+
+Two output settings let the interpolator skip work. They change output pixels, so the model
+follows them, and neither changes a field.
+
+* Bit 1, skip static blocks: an output block of an interpolated frame is copied from A when
+  the record at its own position in the field the frame uses has the static bit and its final
+  vector after projection and the tile cap is (0, 0). All 256 pixels, its overlap zones
+  included, are exact copies of A, and the interpolator datapath is gated for its beats.
+  Neighbouring blocks blend their own edge zones with it as usual.
+* Bit 2, skip repeats: a frame that shows a pair at α = 0 is an exact copy of A, like a
+  frame shown alone.
+
+A frame shown alone, a policy 7 frame and a frame under rule 1 of the fallback are always
+copies with the datapath gated.
