@@ -488,6 +488,25 @@ module fst_sched
   assign o_busy[1] = est_valid_r || est_busy_r;
   assign o_busy[2] = start_count_r != done_count_r;
 
+  // Check helpers: live frames holding a slot, and table entries from one pointer up to another
+  function automatic int unsigned slot_holders(input logic [FRAMES-1:0] live,
+                                               input logic [FRAMES-1:0][SLOT_W-1:0] slot,
+                                               input logic [SLOT_W-1:0] which);
+    slot_holders = 0;
+    for (int j = 0; j < FRAMES; j++) begin
+      if (live[j] && slot[j] == which) begin
+        slot_holders++;
+      end
+    end
+  endfunction
+
+  function automatic logic [FRAMES-1:0] ring_span(input logic [IDX_W-1:0] first,
+                                                  input logic [IDX_W-1:0] last);
+    for (int k = 0; k < FRAMES; k++) begin
+      ring_span[k] = IDX_W'(IDX_W'(k) - first) < IDX_W'(last - first);
+    end
+  endfunction
+
 `ifndef SYNTHESIS
   logic [SEQ_W-1:0] retired_seq_r;
   logic retired_any_r;
@@ -548,6 +567,97 @@ module fst_sched
 
   // The queue is popped only with a descriptor at its head
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_desc_pop |-> i_desc_valid);
+
+  // A free slot has no holder, and a slot in use has exactly one: a live frame or the intake
+  for (genvar k = 0; k < NUM_SLOTS; k++) begin : g_slot_check
+    logic intake_holds;
+    assign intake_holds = (take_state_r != TAKE_IDLE) && (take_slot_r == SLOT_W'(k));
+
+    a_slot_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        free_mask_r[k] |-> !intake_holds && slot_holders(live_r, slot_r, SLOT_W'(k)) == 0);
+    a_slot_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !free_mask_r[k] |-> slot_holders(live_r, slot_r, SLOT_W'(k)) + 32'(intake_holds) == 1);
+  end
+
+  // A slot passes from the intake to its frame at commit and back to the free list at free
+  logic [SLOT_W-1:0] free_slot;
+  assign free_slot = slot_r[free_ptr_r];
+
+  a_slot_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take_commit |=> live_r[$past(take_ptr_r)] && slot_r[$past(take_ptr_r)] == $past(take_slot_r));
+  a_slot_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      free_now |=> free_mask_r[$past(free_slot)] && !live_r[$past(free_ptr_r)]);
+
+  // Live frames fill the table from the free pointer up to the intake pointer in posting
+  // order, and the retired ones are the oldest of them, so no frame retires before an
+  // earlier one
+  a_live_span :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      1'b1 |-> live_r == ring_span(free_ptr_r, take_ptr_r));
+  a_retired_span :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      1'b1 |-> (live_r & retired_r) == ring_span(free_ptr_r, retire_ptr_r));
+  a_retire_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      retire_now |=> o_retire && retired_r[$past(retire_ptr_r)] &&
+      retire_ptr_r == IDX_W'($past(retire_ptr_r) + 1'b1));
+`endif
+
+`ifdef FORMAL
+  // One-expression forms of the slot and retire checks, with the previous cycle kept in
+  // registers, because proofs through read_slang take no implication or $past
+  logic check_armed_r;
+  logic commit_past_r;
+  logic free_past_r;
+  logic retire_past_r;
+  logic [IDX_W-1:0] take_ptr_past_r;
+  logic [SLOT_W-1:0] take_slot_past_r;
+  logic [IDX_W-1:0] free_ptr_past_r;
+  logic [SLOT_W-1:0] free_slot_past_r;
+  logic [IDX_W-1:0] retire_ptr_past_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_armed_r <= 1'b0;
+    end else begin
+      check_armed_r <= 1'b1;
+    end
+    commit_past_r     <= take_commit;
+    free_past_r       <= free_now;
+    retire_past_r     <= retire_now;
+    take_ptr_past_r   <= take_ptr_r;
+    take_slot_past_r  <= take_slot_r;
+    free_ptr_past_r   <= free_ptr_r;
+    free_slot_past_r  <= slot_r[free_ptr_r];
+    retire_ptr_past_r <= retire_ptr_r;
+  end
+
+  for (genvar k = 0; k < NUM_SLOTS; k++) begin : g_slot_formal
+    f_slot_holders :
+    assert property (@(posedge i_clk) !i_rst_n ||
+        slot_holders(live_r, slot_r, SLOT_W'(k)) +
+        32'((take_state_r != TAKE_IDLE) && (take_slot_r == SLOT_W'(k))) == 32'(!free_mask_r[k]));
+  end
+
+  f_slot_commit :
+  assert property (@(posedge i_clk) !i_rst_n || !check_armed_r || !commit_past_r ||
+      (live_r[take_ptr_past_r] && slot_r[take_ptr_past_r] == take_slot_past_r));
+  f_slot_release :
+  assert property (@(posedge i_clk) !i_rst_n || !check_armed_r || !free_past_r ||
+      (free_mask_r[free_slot_past_r] && !live_r[free_ptr_past_r]));
+  f_live_span :
+  assert property (@(posedge i_clk) !i_rst_n || live_r == ring_span(free_ptr_r, take_ptr_r));
+  f_retired_span :
+  assert property (@(posedge i_clk) !i_rst_n ||
+      (live_r & retired_r) == ring_span(free_ptr_r, retire_ptr_r));
+  f_retire_step :
+  assert property (@(posedge i_clk) !i_rst_n || !check_armed_r || !retire_past_r ||
+      (o_retire && retired_r[retire_ptr_past_r] &&
+      retire_ptr_r == IDX_W'(retire_ptr_past_r + 1'b1)));
 `endif
 
 endmodule
