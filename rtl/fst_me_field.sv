@@ -580,7 +580,7 @@ module fst_me_field
       row_cands_r <= '0;
       blocks_r <= '0;
     end else begin
-      if (state_r == S_ROW_WAIT && i_row_go) begin
+      if (i_start || (state_r == S_ROW_WAIT && i_row_go)) begin
         row_cands_r <= '0;
       end else if (grant && is_cand_op) begin
         row_cands_r <= row_cands_r + 1'b1;
