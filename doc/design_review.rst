@@ -130,3 +130,81 @@ Second review
      - high
      - A step above ``PTS_GAP`` is a discontinuity and costs one input period.
      - ``pts_gap`` top-level test.
+
+Third review
+------------
+
+The estimation stage's specification was reviewed before its tests ran, against the
+requirements, the plan and the unit contracts. The reviewer enumerated every candidate and
+refinement sample against the search-window contract for heights from 64 to 2160 and every
+vertical range, recomputed the candidate, window-load and traffic budgets, and found the
+estimator's text fully determined. The faults were in the surrounding rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - 64x76 at α = 1/8 with two blocks of the partial last block row moving up by 32 and
+       8 lines: the tile cap accepts or rejects the second block depending on whether its
+       last line is taken as 79 or 75.
+     - medium
+     - The lines of a block run to min(16by + 15, height − 1).
+     - ``plan`` unit test against the model, and the top-level tests at 320x180 and
+       640x360, whose last block rows are partial.
+   * - E2
+     - 320x180 at α = 1/4: a block lands at y = 184, below the last line but inside the
+       partial block row, and one reading makes it win an output block while the other
+       leaves a hole.
+     - medium
+     - A landing point counts when 0 ≤ y < 16 × ceil(height/16).
+     - As E1.
+   * - E3
+     - A one-time error on the planner's field read could mark the shown pair bad, so later
+       frames of the pair and the next pair's temporal predictor would depend on timing.
+     - medium
+     - Only the estimator's own reads and field writes mark the estimated pair bad. A
+       planner read error gives that output frame zero vectors.
+     - Top-level estimation error tests.
+   * - E4
+     - An all-static last block row released before its window has loaded lets the pair
+       finish with window reads still outstanding, so a late error cannot mark it bad.
+     - medium
+     - The estimator starts a row only once its window is loaded, static rows included.
+     - ``me`` unit test, and the ``swin`` unit test's release checks.
+   * - E5
+     - The workspace rule frees slots only in posting order, which contradicts the early
+       release of a merged cadence repeat.
+     - low
+     - A merged repeat is exempt, as the cadence section says.
+     - Not yet covered (cadence detector not built).
+   * - E6
+     - At 320x180 row padding raises the estimation traffic to about 1.35 B per input pixel,
+       and the planner's field reads were counted with the estimator's.
+     - low
+     - The planner's reads have their own counter, and the target is measured at
+       3840x2160.
+     - ``perf_me_4k``.
+   * - E7
+     - A row that finishes its search quickly waits for the window to load, so a row change
+       does wait in that case.
+     - low
+     - None needed: still content is load-bound at about 1.33 M cycles per 3840x2160 pair,
+       well inside 6.5 M.
+     - ``swin`` unit test measures the load time.
+   * - E8
+     - ``POWER_CTRL`` bit 1, an output setting, could be read as switching the estimator's
+       static skip, which would make fields depend on output timing.
+     - low
+     - The estimator always skips static blocks. Bit 1 acts on the interpolator alone.
+     - ``me`` unit test (static blocks under every setting).
+   * - E9
+     - A hole in backward mode could take w or −w from its own position.
+     - low
+     - The hole takes v = −w.
+     - ``plan`` unit test against the model.
