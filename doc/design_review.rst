@@ -155,8 +155,8 @@ estimator's text fully determined. The faults were in the surrounding rules.
        last line is taken as 79 or 75.
      - medium
      - The lines of a block run to min(16by + 15, height − 1).
-     - ``plan`` unit test against the model, and the top-level tests at 320x180 and
-       640x360, whose last block rows are partial.
+     - ``plan`` unit test (random heights, most with a partial last block row, against the
+       testbench's own reference), and the top-level tests at 320x180 and 640x360.
    * - E2
      - 320x180 at α = 1/4: a block lands at y = 184, below the last line but inside the
        partial block row, and one reading makes it win an output block while the other
@@ -207,4 +207,4 @@ estimator's text fully determined. The faults were in the surrounding rules.
      - A hole in backward mode could take w or −w from its own position.
      - low
      - The hole takes v = −w.
-     - ``plan`` unit test against the model.
+     - ``plan`` unit test (random backward fields against the testbench's own reference).
