@@ -616,8 +616,10 @@ static void ingest(int index) {
   CHECK(ok, "flow: ingest of frame %d", index);
 }
 
-/* Field lines of the pair that ends with frame index, then its pair record */
-static void estimate_writes(int index, int bad_line, unsigned int pair_word0, int write_error) {
+/* Field lines of the pair that ends with frame index, then its pair record. error 1 fails the
+ * first field write, error 2 stands for an earlier read error, and both leave the lines and
+ * counts open. */
+static void estimate_writes(int index, int bad_line, unsigned int pair_word0, int error) {
   unsigned int slot = WS + (unsigned int)index * SLOT_BYTES;
   unsigned int line[16];
   unsigned int pair[16];
@@ -634,14 +636,14 @@ static void estimate_writes(int index, int bad_line, unsigned int pair_word0, in
         line[2] = record(2, 0, 0, 255);
         want = FST_MISMATCH;
       }
-      if (write_error && !(field == 0 && row == 0)) want = FST_UNKNOWN;
+      if (error == 2 || (error && !(field == 0 && row == 0))) want = FST_UNKNOWN;
       CHECK_EQ(write_line(addr, line), want, "flow: field line");
-      if (write_error && field == 0 && row == 0) fst_model_write_error(addr);
+      if (error == 1 && field == 0 && row == 0) fst_model_write_error(addr);
     }
   memset(pair, 0, sizeof pair);
   pair[0] = pair_word0;
-  pair[1] = write_error ? 99u : 0u;
-  pair[2] = write_error ? 7u : 4080u;
+  pair[1] = error ? 99u : 0u;
+  pair[2] = error ? 7u : 4080u;
   CHECK_EQ(write_line(slot + 0x268000u, pair), FST_OK, "flow: pair record");
 }
 
@@ -795,6 +797,51 @@ static void test_flow_pan(void) {
   }
 }
 
+/* Estimation read errors: a window read of pair 1 makes it bad, while a static-map read on
+ * ID 7 is the planner's and leaves pair 2 good */
+static void test_flow_errors(void) {
+  unsigned int seq_a;
+  unsigned int seq_b;
+  unsigned int phase;
+  unsigned int flags;
+  unsigned int size;
+  int index;
+  int x;
+  int y;
+
+  fst_model_init(1, 1, 1, 3840, 2160);
+  fst_model_reg_write(0x024, WS, 0xF, -1);
+  fst_model_reg_write(0x080, 64u | (64u << 16), 0xF, -1);
+  for (index = 0; index < 3; index++) {
+    unsigned int base = FRAME_BASE + (unsigned int)index * 0x10000u;
+    for (y = 0; y < 64; y++)
+      for (x = 0; x < 64; x++)
+        fst_model_mem_write_word(base + (unsigned int)y * FRAME_STRIDE + 4u * (unsigned int)x,
+                                 (unsigned int)((x * 5 + y * 9) & 0x3FF) * 0x100401u);
+    fst_model_reg_write(0x040, base, 0xF, -1);
+    fst_model_reg_write(0x044, FRAME_STRIDE, 0xF, -1);
+    fst_model_reg_write(0x048, 1500u * (unsigned int)index, 0xF, -1);
+    fst_model_reg_write(0x050, 0, 0xF, -1);
+    ingest(index);
+  }
+
+  fst_model_read_error(6, WS + SLOT_BYTES + 0x40u, 0, -1);
+  estimate_writes(1, 0, PAIR_FIELD_VALID | PAIR_BAD, 2);
+  fst_model_read_error(7, WS + 2u * SLOT_BYTES + 0x220000u, 0, -1);
+  estimate_writes(2, 0, PAIR_FIELD_VALID, 0);
+
+  /* pair (0, 1) is shown bad with zero vectors, pair (1, 2) with its fields */
+  fst_model_strict_timing(1);
+  fst_model_reg_write(0x008, 1, 0xF, -1);
+  fst_model_out_start(0xC0, &seq_a, &seq_b, &phase, &flags, &size);
+  fst_model_out_start(0xC0, &seq_a, &seq_b, &phase, &flags, &size);
+  CHECK(seq_b == 1 && (flags & 0x0Fu) == 0x0Cu, "flow errors: output 1 flags %02x", flags);
+  fst_model_out_start(0xC0, &seq_a, &seq_b, &phase, &flags, &size);
+  fst_model_out_start(0xC0, &seq_a, &seq_b, &phase, &flags, &size);
+  CHECK(seq_b == 2 && (flags & 0x0Fu) == 0, "flow errors: output 3 shows %u-%u, flags %02x",
+        seq_a, seq_b, flags);
+}
+
 int main(void) {
   fst_model_init(1, 1, 1, 3840, 2160);
   test_integer_shift();
@@ -811,6 +858,7 @@ int main(void) {
   test_pair_words();
   test_flow();
   test_flow_pan();
+  test_flow_errors();
   printf("%d passed, %d failed\n", passed, failed);
   return failed != 0;
 }
