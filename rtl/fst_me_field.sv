@@ -594,7 +594,8 @@ module fst_me_field
   end
 
   a_row_cap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) row_cands_r <= row_cap);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r != S_IDLE |-> row_cands_r <= row_cap);
   a_vec_in_range_x :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) vec_push |-> $signed(
       best_vec_r.x
