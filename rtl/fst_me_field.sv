@@ -146,6 +146,7 @@ module fst_me_field
   logic [BLOCK_CAND_W-1:0] res_cnt_nxt;
   logic [BLOCK_CAND_W-1:0] round_cands_r;
   logic [BLOCK_CAND_W-1:0] blk_cands_r;
+  logic blk_static_r;
   logic [BUDGET_W-1:0] acc_r;
 
   logic [BCOL_W-1:0] bx_r;
@@ -369,6 +370,7 @@ module fst_me_field
       best_vec_r <= '0;
       best_sad_r <= SAD_MAX;
       blk_cands_r <= '0;
+      blk_static_r <= 1'b0;
       round_cands_r <= '0;
       step_r <= '0;
       center_r <= '0;
@@ -432,6 +434,7 @@ module fst_me_field
 
         S_BLK_START: begin
           top_right_r <= top_right_rd;
+          blk_static_r <= i_blk_stat[15];
           if (i_blk_stat[15]) begin
             best_vec_r <= '0;
             best_sad_r <= i_blk_stat[SAD_W-1:0];
@@ -541,7 +544,13 @@ module fst_me_field
 
   // Raw vectors
   assign vec_push = lb_we;
-  assign vec_new  = '{field: FIELD, vx: best_vec_r.x, vy: best_vec_r.y, sad: best_sad_r};
+  assign vec_new  = '{
+      field: FIELD,
+      vx: best_vec_r.x,
+      vy: best_vec_r.y,
+      sad: best_sad_r,
+      static_block: blk_static_r
+  };
 
   fst_fifo #(
       .WIDTH($bits(fst_raw_vec_t)),

@@ -68,12 +68,20 @@ package fst_me_pkg;
     fst_vcomp_t vx;
     fst_vcomp_t vy;
     logic [SAD_W-1:0] sad;
+    logic static_block;
   } fst_raw_vec_t;
+
+  // Raw SAD and static bit of one block, carried beside its median
+  typedef struct packed {
+    logic static_block;
+    logic [SAD_W-1:0] sad;
+  } fst_raw_cost_t;
 
   // Final field record as written to the workspace
   typedef struct packed {
     logic [7:0] confidence;
-    logic [5:0] zero;
+    logic [4:0] zero;
+    logic static_block;
     fst_class_e cls;
     fst_vcomp_t vy;
     fst_vcomp_t vx;

@@ -38,6 +38,12 @@ package fst_pkg;
 
   // Vectors
   localparam int unsigned VEC_W = 8;
+
+  // Pair statistics and fade level
+  localparam int unsigned UNREL_W = 15;
+  localparam int unsigned CONF_SUM_W = 23;
+  localparam int unsigned FADE_W = 9;
+  localparam logic [FADE_W-1:0] FADE_FULL = 9'd256;
   localparam int unsigned MAX_RANGE_X = 96;
   localparam int unsigned MAX_RANGE_Y = 48;
 
@@ -97,6 +103,7 @@ package fst_pkg;
   localparam logic [CSR_ADDR_W-1:0] REG_RD_BYTES_SWIN = 12'h158;
   localparam logic [CSR_ADDR_W-1:0] REG_RD_BYTES_FIELD = 12'h15C;
   localparam logic [CSR_ADDR_W-1:0] REG_WR_BYTES = 12'h160;
+  localparam logic [CSR_ADDR_W-1:0] REG_RD_BYTES_PLAN = 12'h164;
 
   localparam logic [CSR_ADDR_W-1:0] REG_FRAME_STAT = 12'h180;
   localparam logic [CSR_ADDR_W-1:0] REG_FRAME_SAD = 12'h184;
@@ -136,7 +143,11 @@ package fst_pkg;
   localparam int unsigned OFLAG_ADVANCE = 5;
   localparam int unsigned OFLAG_NEXT_INGESTED = 6;
   localparam int unsigned OFLAG_PAIR_READY = 7;
-  localparam int unsigned NUM_OFLAG = 8;
+  localparam int unsigned OFLAG_CUT = 8;
+  localparam int unsigned NUM_OFLAG = 9;
+
+  // OUT_FLAGS fade field
+  localparam int unsigned OFLAG_FADE_LSB = 16;
 
   // Reset values of settings
   localparam logic [SIZE_W-1:0] RST_WIDTH = 12'd3840;
@@ -264,8 +275,11 @@ package fst_pkg;
   } fst_est_ctx_t;
 
   typedef struct packed {
+    logic [SEQ_W-1:0] seq_b;
     logic bad;
     logic field_valid;
+    logic [UNREL_W-1:0] unreliable;
+    logic [CONF_SUM_W-1:0] conf_sum;
   } fst_est_res_t;
 
   typedef struct packed {
@@ -281,6 +295,9 @@ package fst_pkg;
     logic [SIZE_W-1:0] height;
     logic [PHASE_W-1:0] phase;
     logic [NUM_OFLAG-1:0] flags;
+    // Share of the linear blend, 256 - F, so that a cleared context means full motion
+    // compensation
+    logic [FADE_W-1:0] blend_level;
     fst_out_cfg_t ocfg;
   } fst_ofr_ctx_t;
 

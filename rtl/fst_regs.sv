@@ -149,7 +149,7 @@ module fst_regs
       REG_OUT_COUNT, REG_OUT_SEQ, REG_OUT_PHASE, REG_OUT_FLAGS, REG_OUT_SIZE,
       REG_CYCLE_COUNT, REG_SAD_EN_COUNT, REG_INTERP_EN_COUNT, REG_RD_BYTES_TILE,
       REG_RD_BYTES_INGEST, REG_RD_BYTES_PREV, REG_RD_BYTES_SWIN, REG_RD_BYTES_FIELD,
-      REG_WR_BYTES, REG_FRAME_STAT, REG_FRAME_SAD:
+      REG_WR_BYTES, REG_RD_BYTES_PLAN, REG_FRAME_STAT, REG_FRAME_SAD:
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -547,6 +547,7 @@ module fst_regs
   logic [BEAT_CNT_W-1:0] rd_prev_r;
   logic [BEAT_CNT_W-1:0] rd_swin_r;
   logic [BEAT_CNT_W-1:0] rd_field_r;
+  logic [BEAT_CNT_W-1:0] rd_plan_r;
   logic [BEAT_CNT_W-1:0] wr_beats_r;
 
   // The clear is a pulse in the cycle after the CTRL write and wins over that cycle's
@@ -561,6 +562,7 @@ module fst_regs
       rd_prev_r <= '0;
       rd_swin_r <= '0;
       rd_field_r <= '0;
+      rd_plan_r <= '0;
       wr_beats_r <= '0;
     end else if (cnt_clear_r) begin
       cycle_count_r <= '0;
@@ -571,6 +573,7 @@ module fst_regs
       rd_prev_r <= '0;
       rd_swin_r <= '0;
       rd_field_r <= '0;
+      rd_plan_r <= '0;
       wr_beats_r <= '0;
     end else begin
       cycle_count_r <= cycle_count_r + 1'b1;
@@ -580,8 +583,8 @@ module fst_regs
       rd_ingest_r <= rd_ingest_r + BEAT_CNT_W'(i_rd_beat[RD_INGEST]);
       rd_prev_r <= rd_prev_r + BEAT_CNT_W'(i_rd_beat[RD_PREV]);
       rd_swin_r <= rd_swin_r + BEAT_CNT_W'(i_rd_beat[RD_SWIN]);
-      rd_field_r <= rd_field_r + BEAT_CNT_W'(i_rd_beat[RD_FIELD_ME]) +
-          BEAT_CNT_W'(i_rd_beat[RD_FIELD_PLAN]);
+      rd_field_r <= rd_field_r + BEAT_CNT_W'(i_rd_beat[RD_FIELD_ME]);
+      rd_plan_r <= rd_plan_r + BEAT_CNT_W'(i_rd_beat[RD_FIELD_PLAN]);
       wr_beats_r <= wr_beats_r + BEAT_CNT_W'(i_wr_beat);
     end
   end
@@ -643,6 +646,7 @@ module fst_regs
       REG_RD_BYTES_SWIN: rd_data = {rd_swin_r, 5'd0};
       REG_RD_BYTES_FIELD: rd_data = {rd_field_r, 5'd0};
       REG_WR_BYTES: rd_data = {wr_beats_r, 5'd0};
+      REG_RD_BYTES_PLAN: rd_data = {rd_plan_r, 5'd0};
       REG_FRAME_STAT: rd_data = frame_stat_r;
       REG_FRAME_SAD: rd_data = frame_sad_r;
       default: rd_data = '0;

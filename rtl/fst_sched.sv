@@ -36,7 +36,10 @@ module fst_sched
     input  logic         i_est_ready,
     output fst_est_ctx_t o_est_ctx,
     input  logic         i_est_done,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The pair statistics are for the fallback
     input  fst_est_res_t i_est_res,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Interpolation path
     output logic         o_ofr_valid,

@@ -284,6 +284,7 @@ module fst_sched_timeline
         ctx_r.height          <= i_height[sel_a_r];
         ctx_r.phase           <= phase_r;
         ctx_r.flags           <= flags;
+        ctx_r.blend_level     <= '0;
         ctx_r.ocfg            <= snap_ocfg_r;
       end
       default: ;

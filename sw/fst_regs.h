@@ -56,6 +56,7 @@
 #define FST_RD_BYTES_SWIN     0x158u
 #define FST_RD_BYTES_FIELD    0x15Cu
 #define FST_WR_BYTES          0x160u
+#define FST_RD_BYTES_PLAN     0x164u
 
 #define FST_FRAME_STAT        0x180u
 #define FST_FRAME_SAD         0x184u
@@ -212,6 +213,9 @@
 #define FST_OFLAG_ADVANCE       (1u << 5)
 #define FST_OFLAG_NEXT_INGESTED (1u << 6)
 #define FST_OFLAG_PAIR_READY    (1u << 7)
+#define FST_OFLAG_CUT           (1u << 8)
+#define FST_OFLAG_FADE_SHIFT    16
+#define FST_OFLAG_FADE_MASK     (0x1FFu << 16)
 
 /* FRAME_STAT */
 #define FST_FRAME_STAT_BAD        (1u << 0)
