@@ -307,7 +307,7 @@ module fst_vpp
   // Rings and medians, one per field
   logic [NUM_FIELDS-1:0][COLUMN_ROWS-1:0] unused_field_bits;
   fst_raw_vec_t [NUM_FIELDS-1:0][COLUMN_ROWS-1:0] ring_rdata;
-  logic [NUM_FIELDS-1:0][SAD_W-1:0] med_sad;
+  fst_raw_cost_t [NUM_FIELDS-1:0] med_raw;
   logic [NUM_FIELDS-1:0] med_valid;
   logic [NUM_FIELDS-1:0] med_field_busy;
   logic [NUM_FIELDS-1:0][BCOL_W-1:0] med_out_col;
@@ -347,12 +347,12 @@ module fst_vpp
         .i_col  (med_in_col_r),
         .i_vx   (col_vx),
         .i_vy   (col_vy),
-        .i_sad  (ring_rdata[f][MID].sad),
+        .i_raw  ('{static_block: ring_rdata[f][MID].static_block, sad: ring_rdata[f][MID].sad}),
         .o_valid(med_valid[f]),
         .o_col  (med_out_col[f]),
         .o_vx   (med_vx[f]),
         .o_vy   (med_vy[f]),
-        .o_sad  (med_sad[f]),
+        .o_raw  (med_raw[f]),
         .o_busy (med_field_busy[f])
     );
   end
@@ -380,10 +380,10 @@ module fst_vpp
       .i_med_col  (med_out_col[FIELD_FWD]),
       .i_fwd_vx   (med_vx[FIELD_FWD]),
       .i_fwd_vy   (med_vy[FIELD_FWD]),
-      .i_fwd_sad  (med_sad[FIELD_FWD]),
+      .i_fwd_raw  (med_raw[FIELD_FWD]),
       .i_bwd_vx   (med_vx[NUM_FIELDS-1]),
       .i_bwd_vy   (med_vy[NUM_FIELDS-1]),
-      .i_bwd_sad  (med_sad[NUM_FIELDS-1]),
+      .i_bwd_raw  (med_raw[NUM_FIELDS-1]),
       .i_row_start(rec_start_r),
       .i_row      (rec_row),
       .i_line_ok  (line_ok),
@@ -398,11 +398,13 @@ module fst_vpp
   // Pair counts
   logic [31:0] unreliable_r;
   logic [31:0] conf_sum_r;
+  logic [SEQ_W-1:0] seq_b_r;
 
   always_ff @(posedge gclk) begin
     if (i_start) begin
       unreliable_r <= '0;
       conf_sum_r   <= '0;
+      seq_b_r      <= i_ctx.seq_b;
     end else if (rec_valid) begin
       unreliable_r <= unreliable_r + 32'(fwd_rec.cls == CLASS_UNRELIABLE);
       conf_sum_r   <= conf_sum_r + 32'(fwd_rec.confidence);
@@ -563,8 +565,11 @@ module fst_vpp
     if (!i_rst_n) begin
       o_res <= '0;
     end else if ((state_r == ST_PAIR_WAIT) && i_wr_done_valid) begin
+      o_res.seq_b <= seq_b_r;
       o_res.bad <= record_bad_r || i_wr_done_err;
       o_res.field_valid <= 1'b1;
+      o_res.unreliable <= UNREL_W'(unreliable_r);
+      o_res.conf_sum <= CONF_SUM_W'(conf_sum_r);
     end
   end
 
@@ -573,7 +578,7 @@ module fst_vpp
   assign o_busy  = (state_r != ST_IDLE);
 
   logic unused;
-  assign unused = ^{i_ctx.seq_a, i_ctx.seq_b, i_ctx.a_slot_base, i_ctx.prev_field_valid,
+  assign unused = ^{i_ctx.seq_a, i_ctx.a_slot_base, i_ctx.prev_field_valid,
                     i_ctx.cfg, unused_field_bits, wr_full, med_valid, med_out_col};
 
 `ifndef SYNTHESIS

@@ -25,10 +25,10 @@ module fst_vpp_check
     input logic       [BCOL_W-1:0] i_med_col,
     input fst_vcomp_t              i_fwd_vx,
     input fst_vcomp_t              i_fwd_vy,
-    input logic       [ SAD_W-1:0] i_fwd_sad,
+    input fst_raw_cost_t           i_fwd_raw,
     input fst_vcomp_t              i_bwd_vx,
     input fst_vcomp_t              i_bwd_vy,
-    input logic       [ SAD_W-1:0] i_bwd_sad,
+    input fst_raw_cost_t           i_bwd_raw,
 
     // Record row
     input  logic              i_row_start,
@@ -59,7 +59,7 @@ module fst_vpp_check
   } vec_t;
 
   typedef struct packed {
-    logic [SAD_W-1:0] sad;
+    fst_raw_cost_t raw;
     vec_t vec;
   } entry_t;
 
@@ -167,7 +167,7 @@ module fst_vpp_check
       .i_clk  (i_clk),
       .i_we   (i_med_valid),
       .i_waddr(med_waddr),
-      .i_wdata({i_fwd_sad, i_fwd_vy, i_fwd_vx}),
+      .i_wdata({i_fwd_raw, i_fwd_vy, i_fwd_vx}),
       .i_re   (issue || (BIDIR_EN && valid3_r)),
       .i_raddr(valid3_r ? med_addr(RING_W'(bwd_land3_r.row), bwd_land3_r.col) : own_addr),
       .o_rdata(fwd_rdata)
@@ -181,14 +181,14 @@ module fst_vpp_check
         .i_clk  (i_clk),
         .i_we   (i_med_valid),
         .i_waddr(med_waddr),
-        .i_wdata({i_bwd_sad, i_bwd_vy, i_bwd_vx}),
+        .i_wdata({i_bwd_raw, i_bwd_vy, i_bwd_vx}),
         .i_re   (issue || valid3_r),
         .i_raddr(valid3_r ? med_addr(RING_W'(fwd_land3_r.row), fwd_land3_r.col) : own_addr),
         .o_rdata(bwd_rdata)
     );
   end else begin : g_no_bwd_ring
     logic unused;
-    assign unused = ^{i_bwd_vx, i_bwd_vy, i_bwd_sad, fwd_land3_r};
+    assign unused = ^{i_bwd_vx, i_bwd_vy, i_bwd_raw, fwd_land3_r};
     assign bwd_rdata = '0;
   end
 
@@ -199,6 +199,7 @@ module fst_vpp_check
   vec_t bwd2_r;
   logic [7:0] fwd_conf2_r;
   logic [7:0] bwd_conf2_r;
+  logic static2_r;
 
   always_ff @(posedge i_clk) begin
     if (issue) begin
@@ -210,8 +211,9 @@ module fst_vpp_check
     if (valid1_r) begin
       fwd2_r <= fwd_rdata.vec;
       bwd2_r <= bwd_rdata.vec;
-      fwd_conf2_r <= base_confidence(fwd_rdata.sad[SAD_W-1:4]);
-      bwd_conf2_r <= base_confidence(bwd_rdata.sad[SAD_W-1:4]);
+      fwd_conf2_r <= base_confidence(fwd_rdata.raw.sad[SAD_W-1:4]);
+      bwd_conf2_r <= base_confidence(bwd_rdata.raw.sad[SAD_W-1:4]);
+      static2_r <= fwd_rdata.raw.static_block;
       col2_r <= col1_r;
     end
   end
@@ -222,6 +224,7 @@ module fst_vpp_check
   vec_t bwd3_r;
   logic [7:0] fwd_conf3_r;
   logic [7:0] bwd_conf3_r;
+  logic static3_r;
 
   always_ff @(posedge i_clk) begin
     if (valid2_r) begin
@@ -233,6 +236,7 @@ module fst_vpp_check
       bwd3_r <= bwd2_r;
       fwd_conf3_r <= fwd_conf2_r;
       bwd_conf3_r <= bwd_conf2_r;
+      static3_r <= static2_r;
       col3_r <= col2_r;
     end
   end
@@ -243,6 +247,7 @@ module fst_vpp_check
   vec_t bwd4_r;
   logic [7:0] fwd_conf4_r;
   logic [7:0] bwd_conf4_r;
+  logic static4_r;
 
   always_ff @(posedge i_clk) begin
     if (valid3_r) begin
@@ -250,6 +255,7 @@ module fst_vpp_check
       bwd4_r <= bwd3_r;
       fwd_conf4_r <= fwd_conf3_r;
       bwd_conf4_r <= bwd_conf3_r;
+      static4_r <= static3_r;
       col4_r <= col3_r;
     end
   end
@@ -262,6 +268,7 @@ module fst_vpp_check
   vec_t bwd_at_fwd5_r;
   logic [7:0] fwd_conf5_r;
   logic [7:0] bwd_conf5_r;
+  logic static5_r;
 
   always_ff @(posedge i_clk) begin
     if (valid4_r) begin
@@ -271,12 +278,14 @@ module fst_vpp_check
       bwd5_r <= bwd4_r;
       fwd_conf5_r <= fwd_conf4_r;
       bwd_conf5_r <= bwd_conf4_r;
+      static5_r <= static4_r;
       col5_r <= col4_r;
     end
   end
 
-  logic unused_sad_low;
-  assign unused_sad_low = ^{fwd_rdata.sad[3:0], bwd_rdata.sad[3:0]};
+  // Both fields carry the static bit of B's statistics, so the forward copy is used
+  logic unused_raw;
+  assign unused_raw = ^{fwd_rdata.raw.sad[3:0], bwd_rdata.raw.sad[3:0], bwd_rdata.raw.static_block};
 
   // Class and records
   logic fwd_ok;
@@ -304,11 +313,13 @@ module fst_vpp_check
       o_fwd_rec.vy <= fwd5_r.vy;
       o_fwd_rec.cls <= cls;
       o_fwd_rec.zero <= '0;
+      o_fwd_rec.static_block <= static5_r;
       o_fwd_rec.confidence <= (cls == CLASS_UNRELIABLE) ? fwd_conf5_r >> 1 : fwd_conf5_r;
       o_bwd_rec.vx <= bwd5_r.vx;
       o_bwd_rec.vy <= bwd5_r.vy;
       o_bwd_rec.cls <= cls;
       o_bwd_rec.zero <= '0;
+      o_bwd_rec.static_block <= static5_r;
       o_bwd_rec.confidence <= (cls == CLASS_UNRELIABLE) ? bwd_conf5_r >> 1 : bwd_conf5_r;
       o_rec_col <= col5_r;
     end

@@ -13,20 +13,20 @@ module fst_vpp_median
     input logic i_clk,
     input logic i_rst_n,
 
-    // Columns, top row first, with the raw SAD of the middle row
+    // Columns, top row first, with the raw SAD and static bit of the middle row
     input logic                         i_valid,
     input logic                         i_emit,
     input logic       [     BCOL_W-1:0] i_col,
     input fst_vcomp_t [COLUMN_ROWS-1:0] i_vx,
     input fst_vcomp_t [COLUMN_ROWS-1:0] i_vy,
-    input logic       [      SAD_W-1:0] i_sad,
+    input fst_raw_cost_t                i_raw,
 
-    // Median of the window centred on o_col, and the raw SAD of that block
+    // Median of the window centred on o_col, and the raw SAD and static bit of that block
     output logic                    o_valid,
     output logic       [BCOL_W-1:0] o_col,
     output fst_vcomp_t              o_vx,
     output fst_vcomp_t              o_vy,
-    output logic       [ SAD_W-1:0] o_sad,
+    output fst_raw_cost_t              o_raw,
     output logic                    o_busy
 );
 
@@ -77,8 +77,8 @@ module fst_vpp_median
   logic emit1_r;
   logic [BCOL_W-1:0] col1_r;
   column_t [RIGHT:LEFT] win1_r;
-  logic [SAD_W-1:0] right_sad1_r;
-  logic [SAD_W-1:0] center_sad1_r;
+  fst_raw_cost_t right_raw1_r;
+  fst_raw_cost_t center_raw1_r;
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
@@ -88,8 +88,8 @@ module fst_vpp_median
       end
       win1_r[CENTER] <= win1_r[RIGHT];
       win1_r[LEFT] <= win1_r[CENTER];
-      right_sad1_r <= i_sad;
-      center_sad1_r <= right_sad1_r;
+      right_raw1_r <= i_raw;
+      center_raw1_r <= right_raw1_r;
       col1_r <= i_col;
     end
   end
@@ -100,7 +100,7 @@ module fst_vpp_median
   logic emit2_r;
   logic [BCOL_W-1:0] col2_r;
   column_t [RIGHT:LEFT] win2_r;
-  logic [SAD_W-1:0] sad2_r;
+  fst_raw_cost_t raw2_r;
   mag_t [COLUMN_ROWS-1:0][COLUMN_ROWS-1:0] near_x_r;
   mag_t [COLUMN_ROWS-1:0][COLUMN_ROWS-1:0] near_y_r;
   mag_t [COLUMN_ROWS-1:0][COLUMN_ROWS-1:0] far_x_r;
@@ -125,7 +125,7 @@ module fst_vpp_median
       self_x_r[2] <= abs_diff(win1_r[RIGHT][1].vx, win1_r[RIGHT][2].vx);
       self_y_r[2] <= abs_diff(win1_r[RIGHT][1].vy, win1_r[RIGHT][2].vy);
       win2_r <= win1_r;
-      sad2_r <= center_sad1_r;
+      raw2_r <= center_raw1_r;
       col2_r <= col1_r;
       emit2_r <= emit1_r;
     end
@@ -153,7 +153,7 @@ module fst_vpp_median
   logic emit3_r;
   logic [BCOL_W-1:0] col3_r;
   column_t [RIGHT:LEFT] win3_r;
-  logic [SAD_W-1:0] sad3_r;
+  fst_raw_cost_t raw3_r;
   sum_t [COLUMN_ROWS-1:0] near_row_r;
   sum_t [COLUMN_ROWS-1:0] near_col_r;
   sum_t [COLUMN_ROWS-1:0] far_row_r;
@@ -185,7 +185,7 @@ module fst_vpp_median
       self_prev2_r <= self_prev_r;
 
       win3_r <= win2_r;
-      sad3_r <= sad2_r;
+      raw3_r <= raw2_r;
       col3_r <= col2_r;
       emit3_r <= emit2_r;
     end
@@ -222,12 +222,12 @@ module fst_vpp_median
   logic valid4_r;
   logic [BCOL_W-1:0] col4_r;
   cand_t [WINDOW-1:0] cand4_r;
-  logic [SAD_W-1:0] sad4_r;
+  fst_raw_cost_t raw4_r;
 
   always_ff @(posedge i_clk) begin
     if (valid3_r) begin
       cand4_r <= cost;
-      sad4_r  <= sad3_r;
+      raw4_r  <= raw3_r;
       col4_r  <= col3_r;
     end
   end
@@ -236,7 +236,7 @@ module fst_vpp_median
   logic valid5_r;
   logic [BCOL_W-1:0] col5_r;
   cand_t [2:0] cand5_r;
-  logic [SAD_W-1:0] sad5_r;
+  fst_raw_cost_t raw5_r;
 
   always_ff @(posedge i_clk) begin
     if (valid4_r) begin
@@ -244,7 +244,7 @@ module fst_vpp_median
       cand5_r[1] <= pick(pick(cand4_r[4], cand4_r[5]), pick(cand4_r[6], cand4_r[7]));
       cand5_r[2] <= cand4_r[8];
       col5_r <= col4_r;
-      sad5_r <= sad4_r;
+      raw5_r <= raw4_r;
     end
   end
 
@@ -260,7 +260,7 @@ module fst_vpp_median
       o_vx  <= median.vx;
       o_vy  <= median.vy;
       o_col <= col5_r;
-      o_sad <= sad5_r;
+      o_raw <= raw5_r;
     end
   end
 
