@@ -10,6 +10,7 @@ import numpy as np
 STATIC_THRESH = 64
 SCENE_THRESH = 128
 REPEAT_THRESH = 16
+CUT = 0x100
 
 
 def read_sequence(folder, rate):
@@ -112,9 +113,11 @@ def main():
     passed = failed = 0
 
     prev = None
+    statics = []
     for index, words in enumerate(frames):
         plane = luma_plane(words & 0x3FFFFFFF)
         hist, sads, static, flags, diff = statistics(plane, prev)
+        statics.append(static)
         for name, data in expected_regions(plane, hist, sads, static, flags, diff).items():
             with open(os.path.join(args.dump, f"in{index:03d}_{name}.bin"), "rb") as handle:
                 got = handle.read()
@@ -129,10 +132,17 @@ def main():
         records = [[int(v) for v in line.split()] for line in handle]
     for number, seq_a, seq_b, phase, flags in records:
         got = load(os.path.join(args.dump, f"out{number:03d}.raw"), width, height)
-        if flags & 1:
+        # A LONE frame, a scene cut and a pair at phase 0 are copies. Otherwise a block
+        # that is static in B's statistics is copied from A, with the power defaults.
+        if flags & 1 or (flags & CUT and phase < 32768) or phase == 0:
             want = frames[seq_a]
+        elif flags & CUT:
+            want = frames[seq_b]
         else:
             want = blend(frames[seq_a], frames[seq_b], phase)
+            copy = np.repeat(np.repeat(statics[seq_b], 16, axis=0), 16, axis=1)
+            copy = copy[:height, :width]
+            want = np.where(copy, frames[seq_a], want)
         if np.array_equal(got, want & 0x3FFFFFFF):
             passed += 1
         else:

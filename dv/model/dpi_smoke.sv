@@ -61,7 +61,7 @@ module dpi_smoke;
     fst_model_strict_timing(0);
     void'(fst_model_reg_write(32'h008, 1, 15, -1));
     result = fst_model_out_start(0, seq_a, seq_b, phase, flags, size);
-    check(result == FST_OK && flags == 7 && seq_a == 0 && seq_b == 0 && size == (64 | (64 << 16)),
+    check(result == FST_OK && flags == (7 | (256 << 16)) && seq_a == 0 && seq_b == 0 && size == (64 | (64 << 16)),
           "first output record");
     check(fst_model_out_count() == 1 && fst_model_out_a_index() == 0, "output count");
     check(fst_model_retire_max() == 0, "retire bound");

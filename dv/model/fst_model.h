@@ -66,12 +66,12 @@ int fst_model_reg_write(unsigned int addr, unsigned int data, unsigned int strb,
  * (STATUS, counters, RETIRE_COUNT, OUT_COUNT and OUT_*, interrupt and error bits set by
  * the scheduler, ingest or bus errors before fst_model_settle) have mask bits clear. The
  * output frame record is checked through fst_model_out_start instead. RD_BYTES_INGEST,
- * RD_BYTES_PREV, RD_BYTES_SWIN and WR_BYTES are predicted after fst_model_settle, as long as
- * no CNT_CLEAR was written while frames were being ingested or pairs estimated. A pair's
- * window reads and field writes count once its pair record went through
- * fst_model_check_write, and while a pair has field writes but no record the four are open.
- * RD_BYTES_FIELD is never predicted, because ID 7 also carries the planner's reads, whose
- * number the specification leaves open. */
+ * RD_BYTES_PREV, RD_BYTES_SWIN, RD_BYTES_FIELD and WR_BYTES are predicted after
+ * fst_model_settle, as long as no CNT_CLEAR was written while frames were being ingested or
+ * pairs estimated. A pair's window, statistics and temporal reads and its field writes count
+ * once its pair record went through fst_model_check_write, and while a pair has field writes
+ * but no record the five are open. RD_BYTES_PLAN is never predicted, because the
+ * specification leaves the number of the planner's reads open. */
 int fst_model_reg_read(unsigned int addr, unsigned int *data, unsigned int *mask);
 
 /* Queue level seen by the next post, as observed by the testbench (0 to 4), or
@@ -152,7 +152,9 @@ void fst_model_strict_timing(int on);
  * settings (OUT_PERIOD, MODE_CTRL, FALLBACK_CTRL, POWER_CTRL) are committed from the
  * model's register copy at this call, so the testbench calls it before any later write to
  * them. Returns the expected record: sequence numbers, phase, flags and size (width in
- * 11:0, height in 27:16). Returns FST_OK, or FST_INCONSISTENT when the observed flags
+ * 11:0, height in 27:16). The flags include CUT and the fade level FADE in 24:16. The
+ * fallback takes B's scene-cut flag from the model's own decimation and words 1 and 2 of
+ * the pair record from the memory image, as the block wrote them. Returns FST_OK, or FST_INCONSISTENT when the observed flags
  * cannot be true (then the record follows the model's own choice where it can). Once any
  * decimator write has been checked since reset, a frame counts as ingested only after both
  * lines of its frame record went through fst_model_check_write. In strict timing a
@@ -193,9 +195,12 @@ unsigned int fst_model_mode_pixel(int mode, unsigned int a, unsigned int b, unsi
 unsigned int fst_model_overlap(unsigned int own, unsigned int horiz, int nh, unsigned int vert,
                                int nv);
 
-/* Displacements in 1/16 pixel of vector component v (pixels) at phase alpha. */
+/* Displacements in 1/16 pixel of vector component v (pixels) at phase alpha, unfaded. */
 int fst_model_disp_a(int v, unsigned int alpha);
 int fst_model_disp_b(int v, unsigned int alpha);
+
+/* Faded weight of side 0 (A, alpha) or side 1 (B, 2^16 - alpha) at fade level fade. */
+unsigned int fst_model_fade_weight(unsigned int alpha, int fade, int side);
 
 /* Projection planner */
 
@@ -221,6 +226,10 @@ int fst_model_plan_fields(const unsigned int *forward, const unsigned int *backw
                           int pitch_words, int width, int height, unsigned int alpha, int policy,
                           int threshold, int bidir_en, int cmf_en);
 
+/* Fade level (0 to 256) and POWER_CTRL bit 1 (skip static blocks) for the plan calls that
+ * follow. Until the first call they are 256 and 0. */
+void fst_model_plan_options(int fade, int skip_static);
+
 /* Same, with the records read from the memory image at slot_base + 0x228000 and 0x248000. */
 int fst_model_plan_memory(unsigned int slot_base, int width, int height, unsigned int alpha,
                           int policy, int threshold, int bidir_en, int cmf_en);
@@ -229,6 +238,10 @@ int fst_model_plan_memory(unsigned int slot_base, int width, int height, unsigne
  * interpolated (1 to 5, after the +-2-row bound and CMF_EN), side and tile-cap outcome. */
 int fst_model_plan_block(int bx, int by, int *vx, int *vy, int *mode, int *side,
                          int *substitute);
+
+/* 1 when output block (bx, by) of the last plan is copied from A as a static block, 0 when it
+ * is interpolated, -1 outside the plan. */
+int fst_model_plan_block_copy(int bx, int by);
 
 /* Tile rows charged on side 0 (A) or 1 (B) in output block row by of the last plan, or -1. */
 int fst_model_plan_row_charge(int by, int side);
@@ -241,6 +254,11 @@ unsigned int fst_model_plan_pixel(const unsigned int *frame_a, const unsigned in
  * vectors gives zero vectors and the average. FST_UNKNOWN for a LONE or repeat frame. */
 int fst_model_out_block(unsigned int number, int bx, int by, int *vx, int *vy, int *mode,
                         int *side, int *substitute);
+
+/* 1 when output block (bx, by) of output frame number is an exact copy of one input frame
+ * (a LONE, policy 7, cut or skipped repeat frame, or a static block under POWER_CTRL bit 1),
+ * 0 when it is interpolated, -1 when not known. */
+int fst_model_out_block_copy(unsigned int number, int bx, int by);
 
 /* Motion estimation and post-processing */
 

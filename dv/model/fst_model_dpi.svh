@@ -75,10 +75,13 @@ import "DPI-C" function int unsigned fst_model_overlap(input int unsigned own,
                                                        input int unsigned vert, input int nv);
 import "DPI-C" function int fst_model_disp_a(input int v, input int unsigned alpha);
 import "DPI-C" function int fst_model_disp_b(input int v, input int unsigned alpha);
+import "DPI-C" function int unsigned fst_model_fade_weight(input int unsigned alpha,
+                                                           input int fade, input int side);
 
 // Projection planner
 import "DPI-C" function void fst_model_pair_field(input int index, input int unsigned slot_base,
                                                   input int unsigned pair_flags);
+import "DPI-C" function void fst_model_plan_options(input int fade, input int skip_static);
 import "DPI-C" function int fst_model_plan_memory(input int unsigned slot_base, input int width,
                                                   input int height, input int unsigned alpha,
                                                   input int policy, input int threshold,
@@ -86,11 +89,14 @@ import "DPI-C" function int fst_model_plan_memory(input int unsigned slot_base, 
 import "DPI-C" function int fst_model_plan_block(input int bx, input int by, output int vx,
                                                  output int vy, output int mode, output int side,
                                                  output int substitute);
+import "DPI-C" function int fst_model_plan_block_copy(input int bx, input int by);
 import "DPI-C" function int fst_model_plan_row_charge(input int by, input int side);
 import "DPI-C" function int fst_model_out_block(input int unsigned number, input int bx,
                                                 input int by, output int vx, output int vy,
                                                 output int mode, output int side,
                                                 output int substitute);
+import "DPI-C" function int fst_model_out_block_copy(input int unsigned number, input int bx,
+                                                     input int by);
 
 // Motion estimation and post-processing, block paths 0 static, 1 predictors only, 2 step
 // search, 3 main path and step search

@@ -43,11 +43,13 @@
 #define REG_OUT_FLAGS 0x10Cu
 #define REG_OUT_SIZE 0x110u
 #define REG_CYCLE_COUNT 0x140u
+#define REG_RD_BYTES_TILE 0x14Cu
 #define REG_RD_BYTES_INGEST 0x150u
 #define REG_RD_BYTES_PREV 0x154u
 #define REG_RD_BYTES_SWIN 0x158u
 #define REG_RD_BYTES_FIELD 0x15Cu
 #define REG_WR_BYTES 0x160u
+#define REG_RD_BYTES_PLAN 0x164u
 #define REG_FRAME_STAT 0x180u
 #define REG_FRAME_SAD 0x184u
 
@@ -81,6 +83,8 @@
 #define OFLAG_ADVANCE 0x20u
 #define OFLAG_NEXT_INGESTED 0x40u
 #define OFLAG_PAIR_READY 0x80u
+#define OFLAG_CUT 0x100u
+#define OFLAG_FADE_SHIFT 16
 
 /* Frame record flags */
 #define FREC_BAD 0x1u
@@ -130,6 +134,20 @@ typedef struct {
   int side;
 } fst_block_plan_t;
 
+/* Fallback and power settings */
+#define FADE_FULL 256
+#define FALLBACK_ENABLE 0x1u
+#define POWER_SKIP_STATIC 0x2u
+#define POWER_SKIP_REPEAT 0x4u
+
+/* Whole output frames copied from one side */
+#define FST_COPY_NONE 0
+#define FST_COPY_A 1
+#define FST_COPY_B 2
+
+/* Field record static bit */
+#define RECORD_STATIC 0x40000u
+
 /* Pair record bits */
 #define PAIR_BAD 0x1u
 #define PAIR_FIELD_VALID 0x2u
@@ -169,6 +187,7 @@ typedef struct {
   fst_me_vec_t *raw[2];
   uint32_t *row_candidates[2];
   uint32_t *record[2];
+  uint8_t *static_block;
   uint32_t unreliable;
   uint32_t confidence_sum;
 } fst_me_result_t;
@@ -180,10 +199,14 @@ typedef struct {
   int cols;
   int rows;
   uint32_t alpha;
+  int fade;
+  uint32_t weight_a;
+  uint32_t weight_b;
   int policy;
   int cmf_en;
   fst_block_plan_t *block;
   uint8_t *substitute;
+  uint8_t *copy;
   uint32_t *charge;
 } fst_plan_t;
 
@@ -268,6 +291,8 @@ typedef struct {
   uint32_t mode_ctrl;
   uint32_t fallback_ctrl;
   uint32_t power_ctrl;
+  int fade;
+  int copy;
   fst_addr_list_t tile_err;
   fst_plan_t *plan;
 } fst_out_rec_t;
@@ -317,6 +342,9 @@ typedef struct {
   uint32_t out_count;
   fst_out_rec_t out[OUT_RING];
 
+  /* fallback fade level F, 0 to 256 */
+  int fade;
+
   /* decimator writes seen since reset, so ingest completion is visible */
   int writes_seen;
 
@@ -345,6 +373,9 @@ void fst_irq_event(int bit, int pending);
 void fst_regs_out_started(int advanced);
 void fst_regs_frame_accepted(int index);
 
+/* fallback */
+void fst_fallback_out_start(fst_out_rec_t *rec);
+
 /* scheduler */
 void fst_sched_reset(void);
 int fst_sched_accept(uint32_t seq);
@@ -360,6 +391,9 @@ void fst_decim_traffic(int index, uint32_t *ingest, uint32_t *prev, uint32_t *wr
 const fst_out_rec_t *fst_out_rec(unsigned int number);
 uint32_t fst_out_pixel_of(const fst_out_rec_t *rec, int x, int y, int *undefined);
 int fst_block_mode(const fst_block_plan_t *block, uint32_t alpha, int cmf_en);
+int fst_block_mode_weighted(const fst_block_plan_t *block, uint32_t weight_a, uint32_t weight_b,
+                            int cmf_en);
+int fst_disp_weighted(int v, uint32_t weight);
 void fst_block_choice(int policy, int block_class, int confidence, int conf_thresh,
                       fst_block_plan_t *block);
 uint32_t fst_out_source(const fst_out_rec_t *rec, int index, int x, int y, int *undefined);
@@ -376,15 +410,16 @@ int fst_me_check_write(uint32_t addr, int slot, uint32_t offset, const uint32_t 
                        uint32_t *expect16);
 int fst_me_read_error(int id, int slot, uint32_t offset);
 void fst_me_write_error(int slot, uint32_t offset);
-int fst_me_traffic(int index, uint32_t *swin, uint32_t *writes);
+int fst_me_traffic(int index, uint32_t *swin, uint32_t *field, uint32_t *writes);
 int fst_me_open(void);
 
 /* projection planner */
 fst_plan_t *fst_plan_build(const uint32_t *forward, const uint32_t *backward, size_t pitch_words,
-                           int width, int height, uint32_t alpha, int policy, int threshold,
-                           int bidir_en, int cmf_en);
+                           int width, int height, uint32_t alpha, int fade, int policy,
+                           int threshold, int skip_static, int bidir_en, int cmf_en);
 fst_plan_t *fst_plan_build_memory(uint32_t slot_base, int width, int height, uint32_t alpha,
-                                  int policy, int threshold, int bidir_en, int cmf_en);
+                                  int fade, int policy, int threshold, int skip_static,
+                                  int bidir_en, int cmf_en);
 void fst_plan_free(fst_plan_t *plan);
 void fst_plan_out_start(fst_out_rec_t *rec);
 uint32_t fst_plan_out_pixel(const fst_out_rec_t *rec, int x, int y, int *undefined);

@@ -113,6 +113,12 @@ int fst_model_disp_b(int v, unsigned int alpha) {
   return (int)(product >> 12);
 }
 
+unsigned int fst_model_fade_weight(unsigned int alpha, int fade, int side) {
+  uint32_t level = fade < 0 ? 0u : fade > FADE_FULL ? (uint32_t)FADE_FULL : (uint32_t)fade;
+  uint32_t weight = side ? 65536u - (alpha & 0xFFFFu) : alpha & 0xFFFFu;
+  return (weight * level + 128u) >> 8;
+}
+
 /* Source pixel as the tile cache delivers it */
 static uint32_t source(const fst_out_rec_t *rec, int index, int x, int y, int *undefined) {
   const fst_frame_t *frame = &fst_m.frames[index];
@@ -138,6 +144,8 @@ uint32_t fst_out_pixel_of(const fst_out_rec_t *rec, int x, int y, int *undefined
   uint32_t b;
 
   if (rec->flags & OFLAG_LONE) return source(rec, rec->a, x, y, undefined);
+  if (rec->copy == FST_COPY_A) return source(rec, rec->a, x, y, undefined);
+  if (rec->copy == FST_COPY_B) return source(rec, rec->b, x, y, undefined);
   if (policy == MODE_REPEAT)
     return source(rec, rec->phase < 0x8000u ? rec->a : rec->b, x, y, undefined);
 
@@ -165,16 +173,29 @@ static uint32_t vector_value(const unsigned int *frame_a, const unsigned int *fr
   return fst_model_mode_pixel(mode, a, b, a0, b0, w);
 }
 
+/* Displacement in 1/16 pixel toward B for weight (2^16 - alpha, or a faded weight).
+ * Toward A it is the negation of the same rounding with the A weight. */
+int fst_disp_weighted(int v, uint32_t weight) {
+  int64_t product = (int64_t)v * (int64_t)weight + 2048;
+  return (int)(product >> 12);
+}
+
 /* Mode a block can use: co-located rows are cached only within two rows of the vector */
-int fst_block_mode(const fst_block_plan_t *block, uint32_t alpha, int cmf_en) {
+int fst_block_mode_weighted(const fst_block_plan_t *block, uint32_t weight_a, uint32_t weight_b,
+                            int cmf_en) {
   int mode = block->mode;
-  int dy_a = fst_model_disp_a(block->vy, alpha);
-  int dy_b = fst_model_disp_b(block->vy, alpha);
+  int dy_a = -fst_disp_weighted(block->vy, weight_a);
+  int dy_b = fst_disp_weighted(block->vy, weight_b);
   if (mode == MODE_CASC_MED && !cmf_en) mode = MODE_DYN_MED;
   if (mode < MODE_AVERAGE || mode > MODE_SOFT) mode = MODE_AVERAGE;
   if (mode != MODE_AVERAGE && (dy_a < -32 || dy_a > 32 || dy_b < -32 || dy_b > 32))
     mode = MODE_AVERAGE;
   return mode;
+}
+
+int fst_block_mode(const fst_block_plan_t *block, uint32_t alpha, int cmf_en) {
+  alpha &= 0xFFFFu;
+  return fst_block_mode_weighted(block, alpha, 65536u - alpha, cmf_en);
 }
 
 uint32_t fst_interp_pixel(const unsigned int *frame_a, const unsigned int *frame_b, int width,

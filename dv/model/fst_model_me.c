@@ -309,6 +309,7 @@ void fst_me_free(fst_me_result_t *result) {
     free(result->row_candidates[field]);
     free(result->record[field]);
   }
+  free(result->static_block);
   free(result);
 }
 
@@ -316,6 +317,8 @@ fst_me_result_t *fst_me_estimate(const fst_me_input_t *input) {
   fst_me_result_t *result = allocate(1, sizeof *result);
   int fields = input->bidir_en ? 2 : 1;
   int field;
+  int bx;
+  int by;
 
   result->width = input->width;
   result->height = input->height;
@@ -328,6 +331,11 @@ fst_me_result_t *fst_me_estimate(const fst_me_input_t *input) {
     result->row_candidates[field] = allocate((size_t)result->rows, sizeof(uint32_t));
     result->record[field] = allocate(blocks, sizeof(uint32_t));
   }
+  result->static_block = allocate((size_t)result->cols * (size_t)result->rows, 1);
+  for (by = 0; by < result->rows; by++)
+    for (bx = 0; bx < result->cols; bx++)
+      result->static_block[by * result->cols + bx] =
+          (input->bstat[(size_t)by * input->bstat_pitch + (size_t)bx] & 0x8000u) != 0;
   for (field = 0; field < fields; field++) estimate_field(input, result, field);
   fst_vpp_run(result);
   return result;

@@ -336,14 +336,21 @@ void fst_me_write_error(int slot, uint32_t offset) {
   }
 }
 
-/* Bytes a finished estimation read on ID 6 and wrote, or 0 before its pair record */
-int fst_me_traffic(int index, uint32_t *swin, uint32_t *writes) {
+/* Bytes a finished estimation read on IDs 6 and 7 and wrote, or 0 before its pair record.
+ * ID 7 carries B's statistics row and, with a valid previous field, A's field rows, once per
+ * block row and in whole lines up to the row pitch. */
+int fst_me_traffic(int index, uint32_t *swin, uint32_t *field, uint32_t *writes) {
   const fst_frame_t *frame;
+  uint32_t row_bytes;
   *swin = 0;
+  *field = 0;
   *writes = 0;
   if (index < 1 || index >= pair_cap || !pairs[index].record_seen) return 0;
   frame = &fst_m.frames[index];
   *swin = 2u * (frame->cfg.height / 2u) * round_up64(frame->cfg.width / 2u);
+  row_bytes = round_up64(2u * (frame->cfg.width / 16u));
+  if (previous_valid(index)) row_bytes += (uint32_t)field_count() * field_pitch(frame);
+  *field = block_rows(frame) * row_bytes;
   *writes = (uint32_t)field_count() * block_rows(frame) * field_pitch(frame) + LINE_BYTES;
   return 1;
 }

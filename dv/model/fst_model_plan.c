@@ -8,8 +8,10 @@
 #define TILE_PIXELS 64
 #define ROWS_PER_TILE_COLUMN 17
 
-/* Last plan built through the library calls */
+/* Last plan built through the library calls, and the settings for the next one */
 static fst_plan_t *last_plan;
+static int api_fade = FADE_FULL;
+static int api_skip_static;
 
 static void *allocate(size_t count, size_t size) {
   void *memory = calloc(count ? count : 1, size);
@@ -31,6 +33,7 @@ static int record_vx(uint32_t record) { return (int)(int8_t)(record & 0xFFu); }
 static int record_vy(uint32_t record) { return (int)(int8_t)((record >> 8) & 0xFFu); }
 static int record_class(uint32_t record) { return (int)((record >> 16) & 3u); }
 static int record_confidence(uint32_t record) { return (int)(record >> 24); }
+static int record_static(uint32_t record) { return (record & RECORD_STATIC) != 0; }
 
 /* r(alpha, v), arithmetic shift so negative products round down */
 static int project(uint32_t alpha, int v) {
@@ -41,21 +44,28 @@ void fst_plan_free(fst_plan_t *plan) {
   if (!plan) return;
   free(plan->block);
   free(plan->substitute);
+  free(plan->copy);
   free(plan->charge);
   free(plan);
 }
 
-static fst_plan_t *plan_alloc(int width, int height, uint32_t alpha, int policy, int cmf_en) {
+static fst_plan_t *plan_alloc(int width, int height, uint32_t alpha, int fade, int policy,
+                              int cmf_en) {
   fst_plan_t *plan = allocate(1, sizeof *plan);
+  uint32_t level = (uint32_t)clamp(fade, 0, FADE_FULL);
   plan->width = width;
   plan->height = height;
   plan->cols = width / 16;
   plan->rows = (height + 15) / 16;
   plan->alpha = alpha & 0xFFFFu;
+  plan->fade = (int)level;
+  plan->weight_a = (plan->alpha * level + 128u) >> 8;
+  plan->weight_b = ((65536u - plan->alpha) * level + 128u) >> 8;
   plan->policy = policy;
   plan->cmf_en = cmf_en;
   plan->block = allocate((size_t)plan->cols * plan->rows, sizeof *plan->block);
   plan->substitute = allocate((size_t)plan->cols * plan->rows, 1);
+  plan->copy = allocate((size_t)plan->cols * plan->rows, 1);
   plan->charge = allocate(2 * (size_t)plan->rows, sizeof *plan->charge);
   return plan;
 }
@@ -124,10 +134,10 @@ static void need_take(charge_side_t *side, const need_t *need, uint32_t charge) 
 static int try_charge(const fst_plan_t *plan, charge_side_t *sides, int bx, int by, int vx, int vy,
                       uint32_t cap) {
   int always = vx == 0 && vy == 0;
-  need_t need_a = block_need(plan, bx, by, fst_model_disp_a(vx, plan->alpha),
-                             fst_model_disp_a(vy, plan->alpha));
-  need_t need_b = block_need(plan, bx, by, fst_model_disp_b(vx, plan->alpha),
-                             fst_model_disp_b(vy, plan->alpha));
+  need_t need_a = block_need(plan, bx, by, -fst_disp_weighted(vx, plan->weight_a),
+                             -fst_disp_weighted(vy, plan->weight_a));
+  need_t need_b = block_need(plan, bx, by, fst_disp_weighted(vx, plan->weight_b),
+                             fst_disp_weighted(vy, plan->weight_b));
   uint32_t charge_a = need_charge(&sides[0], &need_a);
   uint32_t charge_b = need_charge(&sides[1], &need_b);
   if (!always && (sides[0].total + charge_a > cap || sides[1].total + charge_b > cap)) return 0;
@@ -179,10 +189,23 @@ static void tile_cap(fst_plan_t *plan) {
   }
 }
 
+/* Blocks copied from A: static at their own position in the field used, zero final vector */
+static void static_copies(fst_plan_t *plan, const uint32_t *field, size_t pitch_words) {
+  int bx;
+  int by;
+  for (by = 0; by < plan->rows; by++)
+    for (bx = 0; bx < plan->cols; bx++) {
+      const fst_block_plan_t *block = &plan->block[by * plan->cols + bx];
+      uint32_t record = field[(size_t)by * pitch_words + (size_t)bx];
+      if (record_static(record) && block->vx == 0 && block->vy == 0)
+        plan->copy[by * plan->cols + bx] = 1;
+    }
+}
+
 fst_plan_t *fst_plan_build(const uint32_t *forward, const uint32_t *backward, size_t pitch_words,
-                           int width, int height, uint32_t alpha, int policy, int threshold,
-                           int bidir_en, int cmf_en) {
-  fst_plan_t *plan = plan_alloc(width, height, alpha, policy, cmf_en);
+                           int width, int height, uint32_t alpha, int fade, int policy,
+                           int threshold, int skip_static, int bidir_en, int cmf_en) {
+  fst_plan_t *plan = plan_alloc(width, height, alpha, fade, policy, cmf_en);
   int count = plan->cols * plan->rows;
   int use_backward = bidir_en && backward && plan->alpha >= 0x8000u;
   const uint32_t *field = use_backward ? backward : forward;
@@ -197,6 +220,7 @@ fst_plan_t *fst_plan_build(const uint32_t *forward, const uint32_t *backward, si
   if (policy == MODE_BLEND || policy == MODE_REPEAT || !field) {
     for (k = 0; k < count; k++) fst_block_choice(MODE_BLEND, CLASS_NORMAL, 0, 0, &plan->block[k]);
     tile_cap(plan);
+    if (skip_static && field && policy == MODE_BLEND) static_copies(plan, field, pitch_words);
     return plan;
   }
 
@@ -235,11 +259,13 @@ fst_plan_t *fst_plan_build(const uint32_t *forward, const uint32_t *backward, si
   free(winner);
 
   tile_cap(plan);
+  if (skip_static) static_copies(plan, field, pitch_words);
   return plan;
 }
 
 fst_plan_t *fst_plan_build_memory(uint32_t slot_base, int width, int height, uint32_t alpha,
-                                  int policy, int threshold, int bidir_en, int cmf_en) {
+                                  int fade, int policy, int threshold, int skip_static,
+                                  int bidir_en, int cmf_en) {
   int cols = width / 16;
   int rows = (height + 15) / 16;
   size_t pitch_words = (size_t)((4u * (uint32_t)cols + 63u) & ~63u) / 4u;
@@ -252,23 +278,26 @@ fst_plan_t *fst_plan_build_memory(uint32_t slot_base, int width, int height, uin
     forward[k] = fst_mem_word(slot_base + WS_FWD_OFS + 4u * (uint32_t)k);
     backward[k] = fst_mem_word(slot_base + WS_BWD_OFS + 4u * (uint32_t)k);
   }
-  plan = fst_plan_build(forward, backward, pitch_words, width, height, alpha, policy, threshold,
-                        bidir_en, cmf_en);
+  plan = fst_plan_build(forward, backward, pitch_words, width, height, alpha, fade, policy,
+                        threshold, skip_static, bidir_en, cmf_en);
   free(forward);
   free(backward);
   return plan;
 }
 
-/* Plan of an output frame that shows a pair with a good field set */
+/* Plan of an output frame that shows a pair with a good field set. Policy 6 is planned too,
+ * because its static blocks are copies under POWER_CTRL bit 1. */
 void fst_plan_out_start(fst_out_rec_t *rec) {
   int policy = (int)(rec->mode_ctrl & 7u);
   const fst_frame_t *frame_b = &fst_m.frames[rec->b];
   rec->plan = NULL;
   if (rec->flags & (OFLAG_LONE | OFLAG_NO_FIELD)) return;
-  if (policy == MODE_BLEND || policy == MODE_REPEAT) return;
-  rec->plan = fst_plan_build_memory(frame_b->field_base, (int)rec->width, (int)rec->height,
-                                    rec->phase, policy, (int)((rec->mode_ctrl >> 8) & 0xFFu),
-                                    fst_m.bidir_en, fst_m.cmf_en);
+  if (rec->copy != FST_COPY_NONE || policy == MODE_REPEAT) return;
+  if (policy == MODE_BLEND && !(rec->power_ctrl & POWER_SKIP_STATIC)) return;
+  rec->plan = fst_plan_build_memory(
+      frame_b->field_base, (int)rec->width, (int)rec->height, rec->phase, rec->fade, policy,
+      (int)((rec->mode_ctrl >> 8) & 0xFFu), (rec->power_ctrl & POWER_SKIP_STATIC) != 0,
+      fst_m.bidir_en, fst_m.cmf_en);
 }
 
 /* Pixel source: an output record through the tile cache, or two frame arrays */
@@ -312,10 +341,10 @@ static uint32_t bilinear(fetch_t *from, int side, int sx, int sy) {
 static uint32_t vector_value(const fst_plan_t *plan, fetch_t *from, const fst_block_plan_t *vector,
                              int mode, int side, int x, int y) {
   int w = (int)((plan->alpha + 128u) >> 8);
-  uint32_t a = bilinear(from, 0, 16 * x + fst_model_disp_a(vector->vx, plan->alpha),
-                        16 * y + fst_model_disp_a(vector->vy, plan->alpha));
-  uint32_t b = bilinear(from, 1, 16 * x + fst_model_disp_b(vector->vx, plan->alpha),
-                        16 * y + fst_model_disp_b(vector->vy, plan->alpha));
+  uint32_t a = bilinear(from, 0, 16 * x - fst_disp_weighted(vector->vx, plan->weight_a),
+                        16 * y - fst_disp_weighted(vector->vy, plan->weight_a));
+  uint32_t b = bilinear(from, 1, 16 * x + fst_disp_weighted(vector->vx, plan->weight_b),
+                        16 * y + fst_disp_weighted(vector->vy, plan->weight_b));
   uint32_t a0 = 0;
   uint32_t b0 = 0;
   if (side == FST_SIDE_A) return a;
@@ -337,7 +366,7 @@ static uint32_t plan_pixel(const fst_plan_t *plan, fetch_t *from, int x, int y) 
   int nbx = ix < 8 ? bx - 1 : bx + 1;
   int nby = iy < 8 ? by - 1 : by + 1;
   const fst_block_plan_t *own = &plan->block[by * plan->cols + bx];
-  int mode = fst_block_mode(own, plan->alpha, plan->cmf_en);
+  int mode = fst_block_mode_weighted(own, plan->weight_a, plan->weight_b, plan->cmf_en);
   uint32_t own_value;
   uint32_t horiz;
   uint32_t vert;
@@ -345,6 +374,7 @@ static uint32_t plan_pixel(const fst_plan_t *plan, fetch_t *from, int x, int y) 
   int nv = 0;
 
   if (plan->policy == MODE_REPEAT) return fetch(from, plan->alpha < 0x8000u ? 0 : 1, x, y);
+  if (plan->copy[by * plan->cols + bx]) return fetch(from, 0, x, y);
   own_value = vector_value(plan, from, own, mode, own->side, x, y);
   horiz = own_value;
   vert = own_value;
@@ -384,14 +414,20 @@ static int plan_args_ok(int width, int height, int policy) {
   return width >= 16 && width % 16 == 0 && height >= 1 && policy >= 0 && policy <= 7;
 }
 
+void fst_model_plan_options(int fade, int skip_static) {
+  api_fade = clamp(fade, 0, FADE_FULL);
+  api_skip_static = skip_static != 0;
+}
+
 int fst_model_plan_fields(const unsigned int *forward, const unsigned int *backward,
                           int pitch_words, int width, int height, unsigned int alpha, int policy,
                           int threshold, int bidir_en, int cmf_en) {
   fst_plan_free(last_plan);
   last_plan = NULL;
   if (!plan_args_ok(width, height, policy) || pitch_words < width / 16) return FST_UNKNOWN;
-  last_plan = fst_plan_build(forward, backward, (size_t)pitch_words, width, height, alpha, policy,
-                             threshold, bidir_en != 0, cmf_en != 0);
+  last_plan = fst_plan_build(forward, backward, (size_t)pitch_words, width, height, alpha,
+                             api_fade, policy, threshold, api_skip_static, bidir_en != 0,
+                             cmf_en != 0);
   return FST_OK;
 }
 
@@ -400,8 +436,8 @@ int fst_model_plan_memory(unsigned int slot_base, int width, int height, unsigne
   fst_plan_free(last_plan);
   last_plan = NULL;
   if (!plan_args_ok(width, height, policy)) return FST_UNKNOWN;
-  last_plan = fst_plan_build_memory(slot_base, width, height, alpha, policy, threshold,
-                                    bidir_en != 0, cmf_en != 0);
+  last_plan = fst_plan_build_memory(slot_base, width, height, alpha, api_fade, policy, threshold,
+                                    api_skip_static, bidir_en != 0, cmf_en != 0);
   return FST_OK;
 }
 
@@ -412,7 +448,7 @@ static int block_query(const fst_plan_t *plan, int bx, int by, int *vx, int *vy,
   block = &plan->block[by * plan->cols + bx];
   *vx = block->vx;
   *vy = block->vy;
-  *mode = fst_block_mode(block, plan->alpha, plan->cmf_en);
+  *mode = fst_block_mode_weighted(block, plan->weight_a, plan->weight_b, plan->cmf_en);
   *side = block->side;
   *substitute = plan->substitute[by * plan->cols + bx];
   return FST_OK;
@@ -443,7 +479,8 @@ unsigned int fst_model_plan_pixel(const unsigned int *frame_a, const unsigned in
 int fst_model_out_block(unsigned int number, int bx, int by, int *vx, int *vy, int *mode,
                         int *side, int *substitute) {
   const fst_out_rec_t *rec = fst_out_rec(number);
-  if (!rec || (rec->flags & OFLAG_LONE) || (rec->mode_ctrl & 7u) == MODE_REPEAT)
+  if (!rec || (rec->flags & OFLAG_LONE) || rec->copy != FST_COPY_NONE ||
+      (rec->mode_ctrl & 7u) == MODE_REPEAT)
     return FST_UNKNOWN;
   if (rec->plan) return block_query(rec->plan, bx, by, vx, vy, mode, side, substitute);
   if (bx < 0 || by < 0 || (uint32_t)bx >= rec->width / 16u ||
@@ -455,4 +492,21 @@ int fst_model_out_block(unsigned int number, int bx, int by, int *vx, int *vy, i
   *side = FST_SIDE_BOTH;
   *substitute = FST_SUBST_NONE;
   return FST_OK;
+}
+
+int fst_model_plan_block_copy(int bx, int by) {
+  if (!last_plan || bx < 0 || by < 0 || bx >= last_plan->cols || by >= last_plan->rows) return -1;
+  return last_plan->copy[by * last_plan->cols + bx];
+}
+
+int fst_model_out_block_copy(unsigned int number, int bx, int by) {
+  const fst_out_rec_t *rec = fst_out_rec(number);
+  if (!rec || bx < 0 || by < 0 || (uint32_t)bx >= rec->width / 16u ||
+      (uint32_t)by >= (rec->height + 15u) / 16u)
+    return -1;
+  if ((rec->flags & OFLAG_LONE) || rec->copy != FST_COPY_NONE ||
+      (rec->mode_ctrl & 7u) == MODE_REPEAT)
+    return 1;
+  if (!rec->plan) return 0;
+  return rec->plan->copy[by * rec->plan->cols + bx];
 }

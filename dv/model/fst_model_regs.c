@@ -32,7 +32,8 @@ static int settled_count;
 #define TRAFFIC_PREV 1
 #define TRAFFIC_WRITES 2
 #define TRAFFIC_SWIN 3
-#define NUM_TRAFFIC 4
+#define TRAFFIC_FIELD 4
+#define NUM_TRAFFIC 5
 
 static int traffic_valid;
 static uint32_t traffic_base[NUM_TRAFFIC];
@@ -45,12 +46,14 @@ static void traffic_totals(uint32_t *totals) {
     uint32_t prev;
     uint32_t writes;
     uint32_t swin;
+    uint32_t field;
     fst_decim_traffic(index, &ingest, &prev, &writes);
     totals[TRAFFIC_INGEST] += ingest;
     totals[TRAFFIC_PREV] += prev;
     totals[TRAFFIC_WRITES] += writes;
-    fst_me_traffic(index, &swin, &writes);
+    fst_me_traffic(index, &swin, &field, &writes);
     totals[TRAFFIC_SWIN] += swin;
+    totals[TRAFFIC_FIELD] += field;
     totals[TRAFFIC_WRITES] += writes;
   }
 }
@@ -61,7 +64,7 @@ static int mapped(uint32_t addr) {
   if (addr >= REG_FRAME_SIZE && addr <= REG_PTS_GAP) return 1;
   if (addr >= REG_OUT_PERIOD && addr <= REG_POWER_CTRL) return 1;
   if (addr >= REG_OUT_COUNT && addr <= REG_OUT_SIZE) return 1;
-  if (addr >= REG_CYCLE_COUNT && addr <= REG_WR_BYTES) return 1;
+  if (addr >= REG_CYCLE_COUNT && addr <= REG_RD_BYTES_PLAN) return 1;
   if (addr == REG_FRAME_STAT || addr == REG_FRAME_SAD) return 1;
   return 0;
 }
@@ -433,6 +436,7 @@ int fst_model_reg_read(unsigned int addr, unsigned int *data, unsigned int *mask
     case REG_RD_BYTES_INGEST:
     case REG_RD_BYTES_PREV:
     case REG_RD_BYTES_SWIN:
+    case REG_RD_BYTES_FIELD:
     case REG_WR_BYTES:
       known = 0;
       if (traffic_valid && settled_count == fst_m.frame_count && !fst_me_open()) {
@@ -440,7 +444,8 @@ int fst_model_reg_read(unsigned int addr, unsigned int *data, unsigned int *mask
         int which = addr == REG_RD_BYTES_INGEST ? TRAFFIC_INGEST
                     : addr == REG_RD_BYTES_PREV ? TRAFFIC_PREV
                     : addr == REG_RD_BYTES_SWIN ? TRAFFIC_SWIN
-                                                : TRAFFIC_WRITES;
+                    : addr == REG_RD_BYTES_FIELD ? TRAFFIC_FIELD
+                                                 : TRAFFIC_WRITES;
         traffic_totals(totals);
         value = totals[which] - traffic_base[which];
         known = 0xFFFFFFFFu;

@@ -42,6 +42,7 @@ void fst_sched_reset(void) {
   fst_m.known_ingested = -1;
   fst_m.known_ready = -1;
   fst_m.out_count = 0;
+  fst_m.fade = FADE_FULL;
   fst_m.writes_seen = 0;
 }
 
@@ -318,6 +319,7 @@ int fst_model_out_start(unsigned int obs_flags, unsigned int *seq_a, unsigned in
   rec->mode_ctrl = fst_m.mode_ctrl;
   rec->fallback_ctrl = fst_m.fallback_ctrl;
   rec->power_ctrl = fst_m.power_ctrl;
+  fst_fallback_out_start(rec);
   fst_plan_out_start(rec);
 
   *seq_a = rec->seq_a;

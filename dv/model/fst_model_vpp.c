@@ -69,9 +69,10 @@ static int consistent(const fst_me_result_t *result, const vector_t *own, const 
   return magnitude(f->x + g->x) + magnitude(f->y + g->y) <= CONSISTENCY_LIMIT;
 }
 
-static uint32_t make_record(vector_t vector, int block_class, int confidence) {
+static uint32_t make_record(vector_t vector, int block_class, int is_static, int confidence) {
   return ((uint32_t)vector.x & 0xFFu) | (((uint32_t)vector.y & 0xFFu) << 8) |
-         ((uint32_t)block_class << 16) | ((uint32_t)confidence << 24);
+         ((uint32_t)block_class << 16) | (is_static ? RECORD_STATIC : 0u) |
+         ((uint32_t)confidence << 24);
 }
 
 void fst_vpp_run(fst_me_result_t *result) {
@@ -100,6 +101,7 @@ void fst_vpp_run(fst_me_result_t *result) {
     for (bx = 0; bx < result->cols; bx++) {
       int at = by * result->cols + bx;
       int block_class = CLASS_NORMAL;
+      int is_static = result->static_block && result->static_block[at];
 
       /* class table */
       if (result->bidir_en) {
@@ -121,7 +123,7 @@ void fst_vpp_run(fst_me_result_t *result) {
         int sad = result->raw[field][at].sad >> 4;
         int confidence = 255 - (sad < 255 ? sad : 255);
         if (block_class == CLASS_UNRELIABLE) confidence >>= 1;
-        result->record[field][at] = make_record(filtered[field][at], block_class, confidence);
+        result->record[field][at] = make_record(filtered[field][at], block_class, is_static, confidence);
         if (field == 0) result->confidence_sum += (uint32_t)confidence;
       }
     }

@@ -15,6 +15,7 @@
 #define BSTAT_OFFSET 0x200000u
 #define FWD_OFFSET 0x228000u
 #define BWD_OFFSET 0x248000u
+#define PAIR_OFFSET 0x268000u
 #define FIELD_VALID 0x2u
 
 typedef struct {
@@ -129,6 +130,7 @@ static void estimate_pair(int index, const sequence_t *seq) {
   int field;
   int bx;
   int by;
+  int k;
 
   if (index == 1) place_frame(0, seq);
   place_frame(index, seq);
@@ -146,6 +148,8 @@ static void estimate_pair(int index, const sequence_t *seq) {
         fst_model_mem_write_word(slot + (field ? BWD_OFFSET : FWD_OFFSET) +
                                      (unsigned int)by * field_pitch + 4u * (unsigned int)bx,
                                  fst_model_me_record(field, bx, by));
+  for (k = 0; k < 16; k++)
+    fst_model_mem_write_word(slot + PAIR_OFFSET + 4u * (unsigned int)k, fst_model_me_pair_word(k));
   fst_model_pair_field(index, slot, FIELD_VALID);
 }
 

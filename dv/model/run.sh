@@ -9,7 +9,7 @@ cc=${CC:-gcc}
 flags="-std=c99 -O2 -Wall -Wextra -pedantic -Werror -fPIC"
 
 # library
-for unit in "" _regs _sched _decim _interp _plan _me _vpp _pair; do
+for unit in "" _regs _sched _decim _interp _plan _me _vpp _pair _fallback; do
   $cc $flags -c "$root/dv/model/fst_model$unit.c" -o "$out/fst_model$unit.o"
 done
 rm -f "$out/libfst_model.a"

@@ -33,6 +33,7 @@ static int failed;
 #define PLANE_PITCH 256
 #define BSTAT_PITCH 64
 #define FIELD_PITCH 128
+#define STATIC_BIT 0x40000u
 
 #define MAX_W2 192
 #define MAX_H2 64
@@ -631,9 +632,9 @@ static void estimate_writes(int index, int bad_line, unsigned int pair_word0, in
       unsigned int addr = slot + (field ? 0x248000u : 0x228000u) + 64u * (unsigned int)row;
       unsigned int want = FST_OK;
       memset(line, 0, sizeof line);
-      for (k = 0; k < 4; k++) line[k] = record(0, 0, 0, 255);
+      for (k = 0; k < 4; k++) line[k] = record(0, 0, 0, 255) | STATIC_BIT;
       if (field == 0 && row == 1 && bad_line) {
-        line[2] = record(2, 0, 0, 255);
+        line[2] = record(2, 0, 0, 255) | STATIC_BIT;
         want = FST_MISMATCH;
       }
       if (error == 2 || (error && !(field == 0 && row == 0))) want = FST_UNKNOWN;
@@ -704,8 +705,12 @@ static void test_flow(void) {
   fst_model_reg_read(0x160, &data, &mask);
   CHECK(data == 4u * 2688u + 3u * 576u && mask == 0xFFFFFFFFu, "flow: WR_BYTES %u mask %08x",
         data, mask);
+  /* B's statistics row on each of 4 block rows, and A's two field rows where pair 1 and 2
+   * give a valid previous field: 4 x 64 + 2 x 4 x (64 + 2 x 64) */
   fst_model_reg_read(0x15C, &data, &mask);
-  CHECK_EQ(mask, 0, "flow: RD_BYTES_FIELD mask");
+  CHECK(data == 1792u && mask == 0xFFFFFFFFu, "flow: RD_BYTES_FIELD %u mask %08x", data, mask);
+  fst_model_reg_read(0x164, &data, &mask);
+  CHECK_EQ(mask, 0, "flow: RD_BYTES_PLAN mask");
 
   /* the second output frame shows pair (0, 1) at one half, planned from its fields */
   fst_model_strict_timing(1);

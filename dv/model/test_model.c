@@ -46,6 +46,9 @@ static unsigned int rgb(unsigned int r, unsigned int g, unsigned int b) {
 }
 
 /* Frame buffer filled with one value, then set pixel by pixel */
+/* OUT_FLAGS.FADE at full motion compensation */
+#define FADE_FULL_FLAGS (256u << 16)
+
 static void fill_frame(unsigned int base, unsigned int stride, int width, int height,
                        unsigned int value) {
   int x;
@@ -111,7 +114,7 @@ static void test_registers(void) {
       {0x0CC, 7, 0x7},
   };
   static const unsigned int unmapped[] = {0x028, 0x03C, 0x05C, 0x0A0, 0x0D0, 0x114,
-                                          0x164, 0x188, 0x200, 0xFFC, 0x02B};
+                                          0x168, 0x188, 0x200, 0xFFC, 0x02B};
   size_t i;
   unsigned int data;
   unsigned int mask;
@@ -400,7 +403,7 @@ static void run_rate(unsigned int in_period, const unsigned int (*want)[2], int 
   status = fst_model_out_start(0x40 | 0x80, &seq_a, &seq_b, &phase, &flags, &size);
   snprintf(what, sizeof what, "%u: first output", in_period);
   CHECK_EQ(status, 0, what);
-  CHECK_EQ(flags, 0xC7, what);
+  CHECK_EQ(flags, 0xC7 | FADE_FULL_FLAGS, what);
   CHECK_EQ(seq_a | (seq_b << 16), 0, what);
   CHECK_EQ(size, 64u | (64u << 16), what);
 
@@ -409,7 +412,7 @@ static void run_rate(unsigned int in_period, const unsigned int (*want)[2], int 
     status = fst_model_out_start(adv | 0xC0, &seq_a, &seq_b, &phase, &flags, &size);
     snprintf(what, sizeof what, "%u Hz step %d", 90000 / in_period, k + 1);
     CHECK(status == 0 && seq_a == want[k][0] && seq_b == want[k][0] + 1 && phase == want[k][1] &&
-              flags == (0xC4u | adv),
+              flags == (0xC4u | FADE_FULL_FLAGS | adv),
           "%s: status %d seq %u/%u phase %u flags 0x%x, want seq %u phase %u", what, status,
           seq_a, seq_b, phase, flags, want[k][0], want[k][1]);
   }
@@ -473,19 +476,19 @@ static void test_timeline(void) {
   /* frame 1 late: first frame then one hold */
   status = fst_model_out_start(0x00, &seq_a, &seq_b, &phase, &flags, &size);
   CHECK_EQ(status, 0, "first frame alone");
-  CHECK_EQ(flags, 0x07, "LONE HOLD NO_FIELD");
+  CHECK_EQ(flags, 0x07 | FADE_FULL_FLAGS, "LONE HOLD NO_FIELD");
   status = fst_model_out_start(0x00, &seq_a, &seq_b, &phase, &flags, &size);
-  CHECK_EQ(flags, 0x07, "held while B is late");
+  CHECK_EQ(flags, 0x07 | FADE_FULL_FLAGS, "held while B is late");
   CHECK_EQ(fst_model_retire_max(), 0, "nothing may retire");
 
   /* B ingested, pair not ready: hold again at p_a */
   status = fst_model_out_start(0x40, &seq_a, &seq_b, &phase, &flags, &size);
-  CHECK_EQ(flags, 0x47, "held, B ingested");
+  CHECK_EQ(flags, 0x47 | FADE_FULL_FLAGS, "held, B ingested");
   /* pair ready: timeline restarts from p_0 */
   status = fst_model_out_start(0xC0, &seq_a, &seq_b, &phase, &flags, &size);
   CHECK_EQ(status, 0, "pair shown");
   CHECK_EQ(phase, 16384, "750 / 3000 after the holds");
-  CHECK_EQ(flags, 0xC4, "pair flags");
+  CHECK_EQ(flags, 0xC4 | FADE_FULL_FLAGS, "pair flags");
 
   /* inconsistent flags */
   status = fst_model_out_start(0x20 | 0xC0, &seq_a, &seq_b, &phase, &flags, &size);
@@ -512,16 +515,16 @@ static void test_timeline(void) {
   fst_model_out_start(0xC0, &seq_a, &seq_b, &phase, &flags, &size);
   CHECK_EQ(phase, 32768, "pair 0-1");
   fst_model_out_start(0x60, &seq_a, &seq_b, &phase, &flags, &size);
-  CHECK_EQ(flags, 0x75, "size boundary: LONE NO_FIELD SIZE_BOUNDARY ADVANCE NEXT_INGESTED");
+  CHECK_EQ(flags, 0x75 | FADE_FULL_FLAGS, "size boundary: LONE NO_FIELD SIZE_BOUNDARY ADVANCE NEXT_INGESTED");
   CHECK_EQ(seq_a | (seq_b << 16), 1u | (1u << 16), "frame 1 alone");
   CHECK_EQ(size, 64u | (64u << 16), "old size");
   status = fst_model_out_start(0xC0, &seq_a, &seq_b, &phase, &flags, &size);
   CHECK_EQ(status, 3, "PAIR_READY across sizes is inconsistent");
   status = fst_model_out_start(0x60, &seq_a, &seq_b, &phase, &flags, &size);
-  CHECK_EQ(flags, 0x67, "new-size frame held until its pair is ready");
+  CHECK_EQ(flags, 0x67 | FADE_FULL_FLAGS, "new-size frame held until its pair is ready");
   CHECK_EQ(size, 128u | (64u << 16), "new size");
   status = fst_model_out_start(0xC0, &seq_a, &seq_b, &phase, &flags, &size);
-  CHECK_EQ(flags, 0xC4, "new-size pair");
+  CHECK_EQ(flags, 0xC4 | FADE_FULL_FLAGS, "new-size pair");
   CHECK_EQ(phase, 32768, "from p_2 on");
 
   /* with workspace writes watched, ingested frames must have written their records */
@@ -752,6 +755,8 @@ static void test_output(void) {
   fill_frame(0x200000, 256, 64, 64, b);
   post(0x100000, 256, 0);
   post(0x200000, 256, 3750);
+  /* B is a scene cut after A, so the fallback is off to see the blend */
+  wr(0x0C8, 0);
   wr(0x008, 1);
 
   fst_model_out_start(0xC0, &seq_a, &seq_b, &phase, &flags, &size);

@@ -391,6 +391,8 @@ static void test_output_frames(void) {
   fst_model_reg_write(0x040, 0x200000, 0xF, -1);
   fst_model_reg_write(0x048, 3750, 0xF, -1);
   fst_model_reg_write(0x050, 0, 0xF, -1);
+  /* the two ramps differ enough to be a scene cut, so the fallback is off to see the plan */
+  fst_model_reg_write(0x0C8, 0, 0xF, -1);
   fst_model_reg_write(0x008, 1, 0xF, -1);
   fst_model_pair_field(1, slot, 2);
 
