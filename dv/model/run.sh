@@ -25,6 +25,8 @@ $cc $flags "$root/dv/model/test_plan.c" "$out/libfst_model.a" -o "$out/test_plan
 "$out/test_plan" | tee "$out/test_plan.log"
 $cc $flags "$root/dv/model/test_me.c" "$out/libfst_model.a" -o "$out/test_me"
 "$out/test_me" | tee "$out/test_me.log"
+$cc $flags "$root/dv/model/test_fallback.c" "$out/libfst_model.a" -o "$out/test_fallback"
+"$out/test_fallback" | tee "$out/test_fallback.log"
 
 # DPI smoke test, a missing Verilator counts as a failure
 if command -v verilator >/dev/null 2>&1; then
@@ -56,6 +58,6 @@ for run in "sprites_320 60" "testsrc2_frac_320 24"; do
 done
 
 # totals
-cat "$out/test_model.log" "$out/test_plan.log" "$out/test_me.log" "$out/dpi_smoke.log" "$out/sequences.log" |
+cat "$out/test_model.log" "$out/test_plan.log" "$out/test_me.log" "$out/test_fallback.log" "$out/dpi_smoke.log" "$out/sequences.log" |
   sed -n 's/^\([a-z0-9_]*: \)\{0,1\}\([0-9]*\) passed, \([0-9]*\) failed$/\2 \3/p' |
-  awk '{ p += $1; f += $2; n++ } END { if (n != 6) f++; printf "%d passed, %d failed\n", p, f; exit f != 0 }'
+  awk '{ p += $1; f += $2; n++ } END { if (n != 7) f++; printf "%d passed, %d failed\n", p, f; exit f != 0 }'
