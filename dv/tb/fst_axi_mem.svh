@@ -79,6 +79,7 @@ class fst_axi_mem;
   longint unsigned write_errors;
   longint unsigned outside_reads;
   int unsigned max_reads_out;
+  logic [AXI_ADDR_W-1:0] field_reads[$];
   longint unsigned first_read_cycle[1<<AXI_ID_W];
   longint unsigned last_read_cycle[1<<AXI_ID_W];
 
@@ -310,6 +311,7 @@ class fst_axi_mem;
       r.resp = lookup_error(vif.araddr, 1'b0, r.persistent, int'(vif.arid));
       r.beat = 0;
       if (r.resp != RESP_OKAY) read_errors++;
+      if (vif.arid == 7 && field_reads.size() < 100000) field_reads.push_back(vif.araddr);
       if (first_read_cycle[vif.arid] == 0) first_read_cycle[vif.arid] = cycle;
       last_read_cycle[vif.arid] = cycle;
       reads[vif.arid].push_back(r);

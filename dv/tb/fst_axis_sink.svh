@@ -136,6 +136,9 @@ class fst_axis_sink;
                  ));
       end
     end
+    // Full-size frames are large, and only their cycles are looked at afterwards
+    current.expected.delete();
+    current.received.delete();
     frames_done++;
     tb_debug($sformatf("axis frame %0d done, %0dx%0d", current.index, current.width, current.height
              ));

@@ -344,6 +344,7 @@ class fst_test_me extends fst_test_video;
       "out_stall": begin
         ok = load("testsrc2_int_320", 60, 5);
         stall_during_estimation = 1'b1;
+        strict = 1'b0;
       end
       "reset_mid": begin
         ok = load("testsrc2_frac_320", 60, 5);
@@ -371,6 +372,8 @@ class fst_test_me extends fst_test_video;
         env.cfg.r_gap_pct = $urandom_range(20, 5);
         env.cfg.aw_stall_pct = $urandom_range(30, 10);
       end
+      // Output frames run on while pairs are estimated, so late pairs are replayed, not strict
+      "out_stall": env.cfg.paced = 1'b0;
       "edge_720", "edge_400": begin
         env.mem.decerr_outside  = 1'b1;
         env.mem.ws_frame_width  = env.cfg.width[0];
@@ -424,7 +427,8 @@ class fst_test_me extends fst_test_video;
     expect_reg(REG_IRQ_ENABLE, 32'h15);
     expect_reg(REG_OUT_COUNT, 0);
 
-    // Fresh stream
+    // Fresh stream, whose first output frame is again exempt from strict timing
+    fst_model_strict_timing(0);
     env.wait_cycles(400);
     env.scoreboard.link.writes_checked = 0;
     env.scoreboard.link.pair_records = 0;
@@ -484,6 +488,7 @@ class fst_test_me extends fst_test_video;
       end
       "out_stall": begin
         expect_moving();
+        tb_info($sformatf("%0d sink stalls of two lines while estimation ran", stalls_held));
         if (stalls_held < 2)
           tb_error($sformatf("only %0d line stalls while estimation ran", stalls_held));
       end
@@ -539,6 +544,7 @@ class fst_test_perf_me extends fst_test_video;
       env.wait_cycles(256);
     end
     write_ok(REG_CTRL, (32'h1 << CTRL_ENABLE) | (32'h1 << CTRL_CNT_CLEAR));
+    env.mem.field_reads.delete();
     measuring = 1'b1;
   endtask
 
@@ -622,6 +628,18 @@ class fst_test_perf_me extends fst_test_video;
     else report_interpolation();
   endtask
 
+  // ID 7 reads of B's own fields come from the planner, not the estimator
+  function longint unsigned planner_bytes();
+    longint unsigned bytes = 0;
+    int slot = fst_model_frame_slot(1);
+    logic [AXI_ADDR_W-1:0] slot_base = env.cfg.ws_base + slot * WS_SLOT_SIZE;
+    foreach (env.mem.field_reads[i])
+    if (env.mem.field_reads[i] >= slot_base + WS_FWD_OFS &&
+        env.mem.field_reads[i] < slot_base + WS_PREC_OFS)
+      bytes += 64;
+    return bytes;
+  endfunction
+
   task report_estimation();
     logic [31:0] swin, field, prev, written, ingest;
     longint unsigned total;
@@ -640,6 +658,7 @@ class fst_test_perf_me extends fst_test_video;
     $display("PERF me_bytes swin %0d field %0d prev %0d write %0d", swin, field, prev, written);
     $display("PERF me_bytes_per_pixel %s target 1.500", ratio(total, pixels, 3));
     $display("PERF ingest_bytes_per_pixel %s", ratio(ingest, pixels, 3));
+    $display("PERF planner_field_bytes %0d of the field bytes", planner_bytes());
     if (est_done - est_start > 6500000)
       tb_error($sformatf("estimation took %0d cycles", est_done - est_start));
     if (total * 2 > pixels * 3) tb_error($sformatf("estimation moved %0d bytes", total));
