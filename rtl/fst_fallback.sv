@@ -13,7 +13,7 @@ module fst_fallback
     // Statistics
     input logic         i_ing_done,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the sequence number and the scene-cut flag are kept
+    // Only the sequence number and the scene-cut and bad flags are kept
     input fst_ing_res_t i_ing_res,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic         i_est_done,
@@ -65,7 +65,7 @@ module fst_fallback
     if (!i_rst_n) begin
       cut_flags_r <= '0;
     end else if (i_ing_done) begin
-      cut_flags_r[i_ing_res.seq[INDEX_W-1:0]] <= i_ing_res.scene_cut;
+      cut_flags_r[i_ing_res.seq[INDEX_W-1:0]] <= i_ing_res.scene_cut && !i_ing_res.bad;
     end
   end
 
