@@ -475,10 +475,12 @@ module fst_regs
   logic [31:0] rec_seq_r;
   logic [PHASE_W-1:0] rec_phase_r;
   logic [NUM_OFLAG-1:0] rec_flags_r;
+  logic [FADE_W-1:0] rec_fade_r;
   logic [31:0] rec_size_r;
   logic [31:0] snap_seq_r;
   logic [PHASE_W-1:0] snap_phase_r;
   logic [NUM_OFLAG-1:0] snap_flags_r;
+  logic [FADE_W-1:0] snap_fade_r;
   logic [31:0] snap_size_r;
   logic [31:0] frame_stat_r;
   logic [31:0] frame_sad_r;
@@ -493,10 +495,12 @@ module fst_regs
       rec_seq_r <= '0;
       rec_phase_r <= '0;
       rec_flags_r <= '0;
+      rec_fade_r <= '0;
       rec_size_r <= '0;
       snap_seq_r <= '0;
       snap_phase_r <= '0;
       snap_flags_r <= '0;
+      snap_fade_r <= '0;
       snap_size_r <= '0;
       frame_stat_r <= '0;
       frame_sad_r <= '0;
@@ -506,6 +510,7 @@ module fst_regs
         rec_seq_r   <= {i_ofr_ctx.seq_b, i_ofr_ctx.seq_a};
         rec_phase_r <= i_ofr_ctx.phase;
         rec_flags_r <= i_ofr_ctx.flags;
+        rec_fade_r  <= FADE_FULL - i_ofr_ctx.blend_level;
         rec_size_r  <= {4'd0, i_ofr_ctx.height, 4'd0, i_ofr_ctx.width};
       end
 
@@ -515,6 +520,7 @@ module fst_regs
         snap_seq_r   <= rec_seq_r;
         snap_phase_r <= rec_phase_r;
         snap_flags_r <= rec_flags_r;
+        snap_fade_r  <= rec_fade_r;
         snap_size_r  <= rec_size_r;
       end
 
@@ -635,7 +641,10 @@ module fst_regs
       REG_OUT_COUNT: rd_data = out_count_r;
       REG_OUT_SEQ: rd_data = snap_seq_r;
       REG_OUT_PHASE: rd_data = 32'(snap_phase_r);
-      REG_OUT_FLAGS: rd_data = 32'(snap_flags_r);
+      REG_OUT_FLAGS: begin
+        rd_data[NUM_OFLAG-1:0] = snap_flags_r;
+        rd_data[OFLAG_FADE_LSB+:FADE_W] = snap_fade_r;
+      end
       REG_OUT_SIZE: rd_data = snap_size_r;
       REG_CYCLE_COUNT: rd_data = cycle_count_r;
       REG_SAD_EN_COUNT: rd_data = sad_en_count_r;
