@@ -23,6 +23,7 @@ rtl/fst_plan_fetch.sv
 rtl/fst_plan_proj.sv
 rtl/fst_plan_emit.sv
 rtl/fst_fallback.sv
+rtl/fst_pwr.sv
 rtl/fst_plan.sv
 rtl/fst_tcache_tags.sv
 rtl/fst_tcache_parts.sv
