@@ -215,7 +215,9 @@ unsigned int fst_model_fade_weight(unsigned int alpha, int fade, int side);
 /* Pair record of the pair that ends with frame index ([0] bad, [1] field valid) and the byte
  * address of the workspace slot that holds its fields. An output frame that shows the pair
  * with field valid and neither frame nor pair bad plans it from the field records in the
- * memory image at its start (fst_model_out_start). A pair never given here has no field set. */
+ * memory image at its start (fst_model_out_start). A pair never given here has no field set.
+ * The fallback reads words 1 and 2 of the pair record at slot_base + 0x268000 from the memory
+ * image, so a caller that writes fields itself also writes the pair record there. */
 void fst_model_pair_field(int index, unsigned int slot_base, unsigned int pair_flags);
 
 /* Plans one pair at phase alpha from its field records as they lie in DRAM, pitch_words
