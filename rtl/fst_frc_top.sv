@@ -2,6 +2,7 @@
 module fst_frc_top
   import fst_pkg::*;
   import fst_plan_pkg::*;
+  import fst_me_pkg::*;
 #(
     parameter bit CADENCE_EN = 1'b1,
     parameter bit BIDIR_EN = 1'b1,
@@ -90,12 +91,9 @@ module fst_frc_top
 
   logic est_valid;
   logic est_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only pair_bad is used until the motion estimator takes the context
   fst_est_ctx_t est_ctx;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic est_done_r;
-  fst_est_res_t est_res_r;
+  logic est_done;
+  fst_est_res_t est_res;
 
   logic ofr_valid;
   logic ofr_ready;
@@ -134,6 +132,7 @@ module fst_frc_top
   logic beat_ready;
   fst_out_beat_t beat;
   logic interp_en;
+  logic sad_en;
 
   fst_regs #(
       .CADENCE_EN(CADENCE_EN),
@@ -184,7 +183,7 @@ module fst_frc_top
       .i_bus_err      (bus_err),
       .i_rd_beat      (rd_beat),
       .i_wr_beat      (wr_beat),
-      .i_sad_en       (1'b0),
+      .i_sad_en       (sad_en),
       .i_interp_en    (interp_en)
   );
 
@@ -205,8 +204,8 @@ module fst_frc_top
       .o_est_valid (est_valid),
       .i_est_ready (est_ready),
       .o_est_ctx   (est_ctx),
-      .i_est_done  (est_done_r),
-      .i_est_res   (est_res_r),
+      .i_est_done  (est_done),
+      .i_est_res   (est_res),
       .o_ofr_valid (ofr_valid),
       .i_ofr_ready (ofr_ready),
       .o_ofr_ctx   (ofr_ctx),
@@ -219,21 +218,6 @@ module fst_frc_top
       .o_free_slots(free_slots),
       .o_busy      (busy)
   );
-
-  // Estimation stage: the motion estimator is not built yet, so every pair completes in the
-  // cycle after it starts, without a field set.
-  assign est_ready = 1'b1;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      est_done_r <= 1'b0;
-      est_res_r  <= '0;
-    end else begin
-      est_done_r            <= est_valid;
-      est_res_r.bad         <= est_ctx.pair_bad;
-      est_res_r.field_valid <= 1'b0;
-    end
-  end
 
   // Ingest
   fst_decim #(
@@ -266,13 +250,146 @@ module fst_frc_top
       .i_wr_done_err    (wr_done_err[WR_DECIM])
   );
 
-  // Clients not built yet: search window, estimator field reads, post-processor writes
-  assign rd_req_valid[RD_SWIN] = 1'b0;
-  assign rd_req[RD_SWIN] = '0;
-  assign rd_req_valid[RD_FIELD_ME] = 1'b0;
-  assign rd_req[RD_FIELD_ME] = '0;
-  assign wr_req_valid[WR_VPP] = 1'b0;
-  assign wr_req[WR_VPP] = '0;
+  // Estimation stage
+  logic est_start;
+  logic me_ready;
+  logic vpp_ready;
+  logic swin_start;
+  fst_swin_ctx_t swin_ctx;
+  logic [BROW_W-1:0] swin_row;
+  logic swin_row_ready;
+  logic swin_row_release;
+  logic swin_rd_valid;
+  fst_swin_req_t swin_rd_req;
+  logic swin_rd_data_valid;
+  fst_swin_data_t swin_rd_data;
+  logic swin_err;
+  logic sad_in_valid;
+  fst_blk_t sad_cur;
+  fst_blk_t sad_cand;
+  fst_sad_tag_t sad_in_tag;
+  logic sad_out_valid;
+  logic [SAD_W-1:0] sad_value;
+  fst_sad_tag_t sad_out_tag;
+  logic vec_valid;
+  logic vec_ready;
+  fst_raw_vec_t vec;
+  logic me_err;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Busy flags for the power manager's clock enables
+  logic swin_busy;
+  logic me_busy;
+  logic vpp_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign est_ready = me_ready && vpp_ready;
+  assign est_start = est_valid && est_ready;
+
+  fst_me #(
+      .BIDIR_EN (BIDIR_EN),
+      .MAX_WIDTH(MAX_WIDTH)
+  ) u_me (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_test_mode       (i_test_mode),
+      .i_gate_en         (ocfg.gate_en),
+      .i_est_valid       (est_valid && vpp_ready),
+      .o_est_ready       (me_ready),
+      .i_est_ctx         (est_ctx),
+      .o_swin_start      (swin_start),
+      .o_swin_ctx        (swin_ctx),
+      .o_swin_row        (swin_row),
+      .i_swin_row_ready  (swin_row_ready),
+      .o_swin_row_release(swin_row_release),
+      .o_swin_rd_valid   (swin_rd_valid),
+      .o_swin_rd_req     (swin_rd_req),
+      .i_swin_rd_valid   (swin_rd_data_valid),
+      .i_swin_rd_data    (swin_rd_data),
+      .i_swin_err        (swin_err),
+      .o_sad_valid       (sad_in_valid),
+      .o_sad_cur         (sad_cur),
+      .o_sad_cand        (sad_cand),
+      .o_sad_tag         (sad_in_tag),
+      .i_sad_valid       (sad_out_valid),
+      .i_sad             (sad_value),
+      .i_sad_tag         (sad_out_tag),
+      .o_fld_req_valid   (rd_req_valid[RD_FIELD_ME]),
+      .i_fld_req_ready   (rd_req_ready[RD_FIELD_ME]),
+      .o_fld_req         (rd_req[RD_FIELD_ME]),
+      .i_fld_resp_valid  (rd_resp_valid[RD_FIELD_ME]),
+      .i_fld_resp        (rd_resp[RD_FIELD_ME]),
+      .o_vec_valid       (vec_valid),
+      .i_vec_ready       (vec_ready),
+      .o_vec             (vec),
+      .o_err             (me_err),
+      .o_busy            (me_busy)
+  );
+
+  fst_swin #(
+      .MAX_WIDTH (MAX_WIDTH),
+      .MAX_HEIGHT(MAX_HEIGHT)
+  ) u_swin (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_test_mode  (i_test_mode),
+      .i_gate_en    (ocfg.gate_en),
+      .i_start      (swin_start),
+      .i_ctx        (swin_ctx),
+      .i_row        (swin_row),
+      .o_row_ready  (swin_row_ready),
+      .i_row_release(swin_row_release),
+      .i_rd_valid   (swin_rd_valid),
+      .i_rd_req     (swin_rd_req),
+      .o_rd_valid   (swin_rd_data_valid),
+      .o_rd_data    (swin_rd_data),
+      .o_req_valid  (rd_req_valid[RD_SWIN]),
+      .i_req_ready  (rd_req_ready[RD_SWIN]),
+      .o_req        (rd_req[RD_SWIN]),
+      .i_resp_valid (rd_resp_valid[RD_SWIN]),
+      .i_resp       (rd_resp[RD_SWIN]),
+      .o_err        (swin_err),
+      .o_busy       (swin_busy)
+  );
+
+  fst_sad_array u_sad (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_test_mode(i_test_mode),
+      .i_gate_en  (ocfg.gate_en),
+      .i_valid    (sad_in_valid),
+      .i_cur      (sad_cur),
+      .i_cand     (sad_cand),
+      .i_tag      (sad_in_tag),
+      .o_valid    (sad_out_valid),
+      .o_sad      (sad_value),
+      .o_tag      (sad_out_tag),
+      .o_clk_en   (sad_en)
+  );
+
+  fst_vpp #(
+      .BIDIR_EN (BIDIR_EN),
+      .MAX_WIDTH(MAX_WIDTH)
+  ) u_vpp (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_test_mode    (i_test_mode),
+      .i_gate_en      (ocfg.gate_en),
+      .i_start        (est_start),
+      .i_ctx          (est_ctx),
+      .o_ready        (vpp_ready),
+      .i_vec_valid    (vec_valid),
+      .o_vec_ready    (vec_ready),
+      .i_vec          (vec),
+      .i_me_err       (me_err),
+      .o_wr_req_valid (wr_req_valid[WR_VPP]),
+      .i_wr_req_ready (wr_req_ready[WR_VPP]),
+      .o_wr_req       (wr_req[WR_VPP]),
+      .i_wr_done_valid(wr_done_valid[WR_VPP]),
+      .i_wr_done_err  (wr_done_err[WR_VPP]),
+      .o_done         (est_done),
+      .o_res          (est_res),
+      .o_busy         (vpp_busy)
+  );
 
   // Planner and tile cache
   logic rec_valid;
@@ -482,6 +599,55 @@ module fst_frc_top
     end
   end
 
+  // Vectors inside the programmed range, raw and as written
+  localparam int unsigned RECS_PER_LINE = LINE_W / 32;
+
+  logic [6:0] inv_range_x_r;
+  logic [5:0] inv_range_y_r;
+  logic [AXI_ADDR_W-1:0] inv_field_lo_r;
+  logic [AXI_ADDR_W-1:0] inv_field_hi_r;
+  logic inv_vec_in_range;
+  logic inv_line_in_range;
+  logic inv_field_write;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inv_range_x_r  <= '0;
+      inv_range_y_r  <= '0;
+      inv_field_lo_r <= '0;
+      inv_field_hi_r <= '0;
+    end else if (est_start) begin
+      inv_range_x_r  <= est_ctx.cfg.range_x > 7'(MAX_RANGE_X) ? 7'(MAX_RANGE_X) : est_ctx.cfg.range_x;
+      inv_range_y_r  <= est_ctx.cfg.range_y > 6'(MAX_RANGE_Y) ? 6'(MAX_RANGE_Y) : est_ctx.cfg.range_y;
+      inv_field_lo_r <= est_ctx.b_slot_base + WS_FWD_OFS;
+      inv_field_hi_r <= est_ctx.b_slot_base + WS_PREC_OFS;
+    end
+  end
+
+  function automatic logic comp_in_range(input logic signed [VEC_W-1:0] value,
+                                         input logic [6:0] range);
+    return value >= -$signed({1'b0, range}) && value <= $signed({1'b0, range});
+  endfunction
+
+  assign inv_vec_in_range = comp_in_range(vec.vx, inv_range_x_r) &&
+      comp_in_range(vec.vy, {1'b0, inv_range_y_r});
+  assign inv_field_write = wr_req_valid[WR_VPP] && wr_req_ready[WR_VPP] &&
+      wr_req[WR_VPP].addr >= inv_field_lo_r && wr_req[WR_VPP].addr < inv_field_hi_r;
+
+  always_comb begin
+    inv_line_in_range = 1'b1;
+    for (int k = 0; k < RECS_PER_LINE; k++) begin
+      inv_line_in_range &= comp_in_range(wr_req[WR_VPP].data[32*k+:VEC_W], inv_range_x_r) &&
+          comp_in_range(wr_req[WR_VPP].data[32*k+VEC_W+:VEC_W], {1'b0, inv_range_y_r});
+    end
+  end
+
+  a_vec_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    vec_valid && vec_ready |-> inv_vec_in_range);
+  a_record_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_field_write |-> inv_line_in_range);
+
   a_frame_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) inv_beat |-> inv_size_count_r != '0);
   a_size_queue :
@@ -509,6 +675,10 @@ module fst_frc_top
   assert property (@(posedge i_clk) !i_rst_n || !inv_beat || o_vid_tlast == inv_line_end);
   f_read_expected :
   assert property (@(posedge i_clk) !i_rst_n || !i_mem_rvalid || inv_rd_out_r[i_mem_rid] != '0);
+  f_vec_range :
+  assert property (@(posedge i_clk) !i_rst_n || !(vec_valid && vec_ready) || inv_vec_in_range);
+  f_record_range :
+  assert property (@(posedge i_clk) !i_rst_n || !inv_field_write || inv_line_in_range);
   f_read_total :
   assert property (@(posedge i_clk) !i_rst_n || 32'(inv_rd_total) <= MAX_READS);
 `endif
