@@ -1001,9 +1001,16 @@ Reductions for 3x3 VMF. The distances here are L1, |v| = |v\ :sub:`x`| + |v\ :su
 
 **Median.** For a field X and block b = (bx, by), the window is w\ :sub:`0` = b followed by
 (bx − 1, by − 1), (bx, by − 1), (bx + 1, by − 1), (bx − 1, by), (bx + 1, by), (bx − 1, by + 1),
-(bx, by + 1), (bx + 1, by + 1), each clamped to the block grid, so edge blocks repeat. With
-D\ :sub:`k` the sum over all nine j of |X(w\ :sub:`k`) − X(w\ :sub:`j`)|, the median M\ :sub:`X`\ (b)
-is X(w\ :sub:`k`) for the smallest k with the least D\ :sub:`k`. The center therefore wins ties.
+(bx, by + 1), (bx + 1, by + 1), each clamped to the block grid, so edge blocks repeat. A static
+block keeps (0, 0) as its median. For any other block, the window members that are static
+blocks take no part: with D\ :sub:`k` the sum over the non-static j of
+|X(w\ :sub:`k`) − X(w\ :sub:`j`)|, the median M\ :sub:`X`\ (b) is X(w\ :sub:`k`) for the smallest
+non-static k with the least D\ :sub:`k`. The center therefore wins ties.
+
+We leave static blocks out because a moving edge one block wide between two still areas would
+otherwise be outvoted by six zero vectors and doubled in the output. A static member is one
+whose raw vector came from the static rule of `Motion estimation`_, and a repeated edge
+position counts as often as it appears.
 
 **Consistency.** The forward median vector f = M\ :sub:`F`\ (b) lands on block
 l = (bx + ((f\ :sub:`x` + 8) >> 4), by + ((f\ :sub:`y` + 8) >> 4)) with arithmetic shifts, clamped to
