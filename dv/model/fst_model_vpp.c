@@ -35,22 +35,37 @@ static vector_t raw_vector(const fst_me_result_t *result, int field, int bx, int
   return vector;
 }
 
-/* 3x3 vector median under L1, center first so it wins ties */
+static int is_static(const fst_me_result_t *result, int bx, int by) {
+  bx = clamp(bx, 0, result->cols - 1);
+  by = clamp(by, 0, result->rows - 1);
+  return result->static_block && result->static_block[by * result->cols + bx];
+}
+
+/* 3x3 vector median under L1 over the non-static members, center first so it wins ties */
 static vector_t median(const fst_me_result_t *result, int field, int bx, int by) {
   static const int window_x[WINDOW] = {0, -1, 0, 1, -1, 1, -1, 0, 1};
   static const int window_y[WINDOW] = {0, -1, -1, -1, 0, 0, 1, 1, 1};
   vector_t member[WINDOW];
+  int still[WINDOW];
   int best = 0;
   int best_distance = -1;
   int k;
   int j;
 
-  for (k = 0; k < WINDOW; k++)
+  if (is_static(result, bx, by)) {
+    vector_t zero = {0, 0};
+    return zero;
+  }
+  for (k = 0; k < WINDOW; k++) {
     member[k] = raw_vector(result, field, bx + window_x[k], by + window_y[k]);
+    still[k] = is_static(result, bx + window_x[k], by + window_y[k]);
+  }
   for (k = 0; k < WINDOW; k++) {
     int distance = 0;
+    if (still[k]) continue;
     for (j = 0; j < WINDOW; j++)
-      distance += magnitude(member[k].x - member[j].x) + magnitude(member[k].y - member[j].y);
+      if (!still[j])
+        distance += magnitude(member[k].x - member[j].x) + magnitude(member[k].y - member[j].y);
     if (best_distance < 0 || distance < best_distance) {
       best = k;
       best_distance = distance;

@@ -496,6 +496,21 @@ static void test_median(void) {
   fst_vpp_run(result);
   CHECK_EQ(final_record(result, 0, 0, 0), record(4, -2, 0, 255), "median: corner window");
   fst_me_free(result);
+
+  /* a moving column one block wide between static columns keeps its vector */
+  result = make_fields(3, 3, 0);
+  result->static_block = calloc(9, 1);
+  for (k = 0; k < 3; k++) {
+    result->static_block[3 * k] = 1;
+    result->static_block[3 * k + 2] = 1;
+    set_raw(result, 0, 1, k, 6, 0, 0);
+  }
+  set_raw(result, 0, 0, 1, 9, 9, 0);
+  fst_vpp_run(result);
+  CHECK_EQ(final_record(result, 0, 1, 1), record(6, 0, 0, 255), "median: static members left out");
+  CHECK_EQ(final_record(result, 0, 0, 1), record(0, 0, 0, 255) | STATIC_BIT,
+           "median: a static block keeps (0, 0)");
+  fst_me_free(result);
 }
 
 /* Forward (16, 0) everywhere lands one block to the right. The backward field is (-16, 0)
