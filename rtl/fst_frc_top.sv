@@ -95,6 +95,9 @@ module fst_frc_top
   logic est_done;
   fst_est_res_t est_res;
 
+  logic sched_ofr_valid;
+  logic sched_ofr_ready;
+  fst_ofr_ctx_t sched_ofr_ctx;
   logic ofr_valid;
   logic ofr_ready;
   fst_ofr_ctx_t ofr_ctx;
@@ -131,8 +134,13 @@ module fst_frc_top
   logic beat_valid;
   logic beat_ready;
   fst_out_beat_t beat;
+  logic interp_dp_en;
   logic interp_en;
+  logic sad_clk_en;
   logic sad_en;
+  logic me_clk;
+  logic me_busy;
+  logic plan_clk;
 
   fst_regs #(
       .CADENCE_EN(CADENCE_EN),
@@ -206,17 +214,55 @@ module fst_frc_top
       .o_est_ctx   (est_ctx),
       .i_est_done  (est_done),
       .i_est_res   (est_res),
-      .o_ofr_valid (ofr_valid),
-      .i_ofr_ready (ofr_ready),
-      .o_ofr_ctx   (ofr_ctx),
+      .o_ofr_valid (sched_ofr_valid),
+      .i_ofr_ready (sched_ofr_ready),
+      .o_ofr_ctx   (sched_ofr_ctx),
       .i_ofr_done  (ofr_done),
-      .o_ofr_start (ofr_start),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // The register block records each frame as the fallback passes it on
+      .o_ofr_start (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .o_retire    (retire),
       .o_pts_err   (pts_err),
       .o_discont   (discont),
       .o_started   (started),
       .o_free_slots(free_slots),
       .o_busy      (busy)
+  );
+
+  // Reliability fallback between the scheduler and the interpolation path
+  fst_fallback u_fallback (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_ing_done (ing_done),
+      .i_ing_res  (ing_res),
+      .i_est_done (est_done),
+      .i_est_res  (est_res),
+      .i_ofr_valid(sched_ofr_valid),
+      .o_ofr_ready(sched_ofr_ready),
+      .i_ofr_ctx  (sched_ofr_ctx),
+      .o_ofr_valid(ofr_valid),
+      .i_ofr_ready(ofr_ready),
+      .o_ofr_ctx  (ofr_ctx),
+      .o_ofr_start(ofr_start)
+  );
+
+  // Power manager
+  fst_pwr u_pwr (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_test_mode   (i_test_mode),
+      .i_gate_en     (ocfg.gate_en),
+      .i_me_start    (est_valid),
+      .i_me_busy     (me_busy),
+      .o_me_clk      (me_clk),
+      .i_plan_valid  (ofr_valid),
+      .i_plan_busy   (!ofr_ready),
+      .o_plan_clk    (plan_clk),
+      .i_sad_clk_en  (sad_clk_en),
+      .i_interp_dp_en(interp_dp_en),
+      .o_sad_en      (sad_en),
+      .o_interp_en   (interp_en)
   );
 
   // Ingest
@@ -276,9 +322,8 @@ module fst_frc_top
   fst_raw_vec_t vec;
   logic me_err;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Busy flags for the power manager's clock enables
+  // The window and the post-processor gate their own clocks
   logic swin_busy;
-  logic me_busy;
   logic vpp_busy;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -289,7 +334,7 @@ module fst_frc_top
       .BIDIR_EN (BIDIR_EN),
       .MAX_WIDTH(MAX_WIDTH)
   ) u_me (
-      .i_clk             (i_clk),
+      .i_clk             (me_clk),
       .i_rst_n           (i_rst_n),
       .i_test_mode       (i_test_mode),
       .i_gate_en         (ocfg.gate_en),
@@ -363,7 +408,7 @@ module fst_frc_top
       .o_valid    (sad_out_valid),
       .o_sad      (sad_value),
       .o_tag      (sad_out_tag),
-      .o_clk_en   (sad_en)
+      .o_clk_en   (sad_clk_en)
   );
 
   fst_vpp #(
@@ -400,7 +445,7 @@ module fst_frc_top
       .BIDIR_EN (BIDIR_EN),
       .MAX_WIDTH(MAX_WIDTH)
   ) u_plan (
-      .i_clk           (i_clk),
+      .i_clk           (plan_clk),
       .i_rst_n         (i_rst_n),
       .i_ofr_valid     (ofr_valid),
       .o_ofr_ready     (ofr_ready),
@@ -453,7 +498,7 @@ module fst_frc_top
       .o_beat_valid(beat_valid),
       .i_beat_ready(beat_ready),
       .o_beat      (beat),
-      .o_dp_en     (interp_en)
+      .o_dp_en     (interp_dp_en)
   );
 
   fst_out u_out (
