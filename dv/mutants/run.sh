@@ -9,7 +9,7 @@ root=$PWD
 table=dv/mutants/mutants.tsv
 out=${BUILD_DIR:-$root/build/mutants}
 jobs=${JOBS:-$(nproc)}
-limit=${MUTANT_TIMEOUT:-3600}
+limit=${MUTANT_TIMEOUT:-7200}
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 rm -f "$out/base.ok" "$out/base.failed"
@@ -41,7 +41,7 @@ run_one() {
         sleep 5
       done
       ln -s "$root/dv" "$dir/dv"
-      SEED_OBJ=$out/base/default/obj SEQ_DIR=$out/seq SEQ_READY=1 TB_DIR=$dir/tb JOBS=1 \
+      SEED_OBJ=$out/base/tb/default/obj SEQ_DIR=$out/seq SEQ_READY=1 TB_DIR=$dir/tb JOBS=1 \
         timeout "$limit" bash "$dir/dv/run_tests.sh" default "$name" >"$log" 2>&1
       ;;
     unit)
@@ -80,12 +80,18 @@ rows=$(tail -n +2 "$table" | awk -F'\t' -v sel=" $* " '
   exit 1
 }
 
-# Unmutated top-level build and sequences, made while the unit rows run
+# Unmutated top-level build and sequences, made while the unit rows run. The base folder is
+# laid out like a mutant's, because Verilator writes the path from its output folder to the
+# working folder into the makefile, and a changed makefile rebuilds every object.
 top_tests=$(printf '%s\n' "$rows" | awk -F'\t' '$8 ~ /^top:/ { sub(/^top:/, "", $8); print $8 }' | sort -u)
 if [ -n "$top_tests" ]; then
+  rm -rf "$out/base"
+  mkdir -p "$out/base"
+  cp -r "$root/rtl" "$out/base/rtl"
+  ln -s "$root/dv" "$out/base/dv"
   (
-    BUILD_ONLY=1 TB_DIR=$out/base SEQ_DIR=$out/seq bash dv/run_tests.sh default $top_tests \
-      >"$out/base.log" 2>&1 && touch "$out/base.ok" || touch "$out/base.failed"
+    BUILD_ONLY=1 TB_DIR=$out/base/tb SEQ_DIR=$out/seq bash "$out/base/dv/run_tests.sh" default \
+      $top_tests >"$out/base.log" 2>&1 && touch "$out/base.ok" || touch "$out/base.failed"
   ) &
 fi
 

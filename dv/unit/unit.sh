@@ -19,9 +19,9 @@ testbench() {
   bench_args[$name]=$(printf '%q ' "$@")
 }
 
-# Runs: testbench, test, seed
+# Runs: testbench, test, seed, and a cycle limit for testbenches that read +MAX_CYCLES
 run() {
-  runs+=("$1 $2 $3")
+  runs+=("$1 $2 $3 ${4:-0}")
 }
 
 build_bench() {
@@ -35,10 +35,11 @@ build_bench() {
 }
 
 run_one() {
-  local name=$1 test=$2 seed=$3
-  local log=$build/${name}_${test}_${seed}.log
+  local name=$1 test=$2 seed=$3 limit=$4
+  local log=$build/${name}_${test}_${seed}.log args=()
+  [ "$limit" = 0 ] || args=(+MAX_CYCLES="$limit")
   "$build/obj_$name/sim" +TEST="$test" +verilator+seed+"$seed" +verilator+rand+reset+2 \
-    >"$log" 2>&1
+    "${args[@]}" >"$log" 2>&1
   echo $? >"$log.rc"
 }
 
@@ -46,7 +47,7 @@ run_one() {
 run_selected() {
   local selected=() run name test seed
   for run in "${runs[@]}"; do
-    read -r name test seed <<<"$run"
+    read -r name test seed _ <<<"$run"
     if [ $# -eq 0 ] || printf '%s\n' "$@" | grep -qx -e "$test" -e "$name" -e "$name/$test"; then
       selected+=("$run")
     fi
@@ -58,7 +59,7 @@ run_selected() {
   fi
 
   for run in "${selected[@]}"; do
-    read -r name test seed <<<"$run"
+    read -r name test seed _ <<<"$run"
     rm -f "$build/${name}_${test}_${seed}.log.rc"
   done
 
@@ -76,14 +77,14 @@ run_selected() {
 
   export -f run_one
   export build
-  printf '%s\n' "${selected[@]}" | while read -r name test seed; do
-    [ -x "$build/obj_$name/sim" ] && echo "$name $test $seed"
+  printf '%s\n' "${selected[@]}" | while read -r name test seed limit; do
+    [ -x "$build/obj_$name/sim" ] && echo "$name $test $seed $limit"
   done | xargs -r -P "$jobs" -L 1 bash -c 'run_one "$@"' _
 
   # A run passes on exit 0 with its pass line and no error line
   local passed=0 failed=0 log
   for run in "${selected[@]}"; do
-    read -r name test seed <<<"$run"
+    read -r name test seed _ <<<"$run"
     log=$build/${name}_${test}_${seed}.log
     if [ "$(cat "$log.rc" 2>/dev/null)" = 0 ] && grep -q -x -E "TEST $test PASSED|PASS" "$log" &&
       ! grep -q -E '^(ERROR|FAIL)|%Error' "$log"; then
