@@ -61,6 +61,13 @@ module fst_plan
   logic scan_err;
   logic backward_r;
   logic [PHASE_W-1:0] phase_r;
+  logic [FADE_W-1:0] fade_r;
+  logic weight_load_r;
+  logic product_load_r;
+  logic [PHASE_W+FADE_W-1:0] product_r;
+  logic [PHASE_W:0] weight_a_r;
+  logic [PHASE_W:0] weight_b_r;
+  logic skip_copy;
   fst_mode_e policy_r;
   logic [7:0] thresh_r;
   logic proj_busy;
@@ -86,10 +93,13 @@ module fst_plan
   assign o_ofr_ready = i_rst_n && !run_r && !field_r;
   assign rec_hs = rec_valid_r && i_rec_ready;
 
-  // Zero vectors for LONE, NO_FIELD and BAD frames and policies 6 and 7
+  // With skip repeats a pair at phase 0 is a copy of A, as a frame shown alone
+  assign skip_copy = i_ofr_ctx.ocfg.skip_repeat && i_ofr_ctx.phase == '0;
+
+  // Zero vectors for LONE, NO_FIELD and BAD frames, policies 6 and 7 and skipped repeats
   assign use_field = !i_ofr_ctx.flags[OFLAG_NO_FIELD] && !i_ofr_ctx.flags[OFLAG_BAD]
       && !i_ofr_ctx.flags[OFLAG_LONE] && i_ofr_ctx.ocfg.mode != MODE_BLEND
-      && i_ofr_ctx.ocfg.mode != MODE_REPEAT;
+      && i_ofr_ctx.ocfg.mode != MODE_REPEAT && !skip_copy;
   assign zero_start = (ofr_hs && !use_field) || (scan_r && scan_done && scan_err);
   assign field_start = scan_r && scan_done && !scan_err;
   assign backward = BIDIR_EN && i_ofr_ctx.phase >= HALF_PHASE;
@@ -103,7 +113,7 @@ module fst_plan
   always_comb begin
     logic lone;
     logic repeat_b;
-    lone = i_ofr_ctx.flags[OFLAG_LONE] || i_ofr_ctx.ocfg.mode == MODE_REPEAT;
+    lone = i_ofr_ctx.flags[OFLAG_LONE] || i_ofr_ctx.ocfg.mode == MODE_REPEAT || skip_copy;
     repeat_b = !i_ofr_ctx.flags[OFLAG_LONE] && i_ofr_ctx.ocfg.mode == MODE_REPEAT
         && i_ofr_ctx.phase >= HALF_PHASE;
     frame_nxt.a_base = repeat_b ? i_ofr_ctx.b_base : i_ofr_ctx.a_base;
@@ -190,8 +200,33 @@ module fst_plan
     if (ofr_hs) begin
       backward_r <= backward;
       phase_r <= i_ofr_ctx.phase;
+      fade_r <= FADE_FULL - i_ofr_ctx.blend_level;
       policy_r <= i_ofr_ctx.ocfg.mode;
       thresh_r <= i_ofr_ctx.ocfg.conf_thresh;
+    end
+  end
+
+  // Faded weights from one product per frame, two cycles after the context is taken. The field
+  // scan takes far longer, so they are ready before the projector starts.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      product_load_r <= 1'b0;
+      weight_load_r  <= 1'b0;
+    end else begin
+      product_load_r <= ofr_hs;
+      weight_load_r  <= product_load_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    logic [PHASE_W+FADE_W:0] rest;
+    rest = {1'b0, fade_r, PHASE_W'(0)} - (PHASE_W + FADE_W + 1)'(product_r);
+    if (product_load_r) begin
+      product_r <= (PHASE_W + FADE_W)'(phase_r) * (PHASE_W + FADE_W)'(fade_r);
+    end
+    if (weight_load_r) begin
+      weight_a_r <= (PHASE_W + 1)'((product_r + (PHASE_W + FADE_W)'(128)) >> 8);
+      weight_b_r <= (PHASE_W + 1)'((rest + (PHASE_W + FADE_W + 1)'(128)) >> 8);
     end
   end
 
@@ -223,6 +258,8 @@ module fst_plan
       .i_rst_n      (i_rst_n),
       .i_start      (field_start),
       .i_phase      (phase_r),
+      .i_weight_a   (weight_a_r),
+      .i_weight_b   (weight_b_r),
       .i_backward   (backward_r),
       .i_width      (frame_r.width),
       .i_height     (frame_r.height),
@@ -299,6 +336,9 @@ module fst_plan
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ofr_hs |-> i_ofr_ctx.width[3:0] == '0 && i_ofr_ctx.width >= SIZE_W'(MIN_WIDTH)
     && i_ofr_ctx.height >= SIZE_W'(MIN_HEIGHT));
+  a_weights_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    field_start |-> !product_load_r && !weight_load_r);
   a_one_path :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rec_valid_r && field_rec_valid));
   a_zero_frame_no_reads :

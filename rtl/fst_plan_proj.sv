@@ -20,6 +20,8 @@ module fst_plan_proj
     // Frame
     input  logic                    i_start,
     input  logic      [PHASE_W-1:0] i_phase,
+    input  logic      [  PHASE_W:0] i_weight_a,
+    input  logic      [  PHASE_W:0] i_weight_b,
     input  logic                    i_backward,
     input  logic      [ SIZE_W-1:0] i_width,
     input  logic      [ SIZE_W-1:0] i_height,
@@ -161,6 +163,8 @@ module fst_plan_proj
   logic [CNT_W-1:0] cols_r;
   logic [CNT_W-1:0] rows_r;
   logic [PHASE_W-1:0] phase_r;
+  logic [PHASE_W:0] weight_a_r;
+  logic [PHASE_W:0] weight_b_r;
   logic backward_r;
   fst_mode_e policy_r;
   logic [7:0] thresh_r;
@@ -301,6 +305,8 @@ module fst_plan_proj
       cap_r <= TOTAL_W'(34 * ((32'(i_width) + 63) >> 6));
       rows_r <= i_rows;
       phase_r <= i_phase;
+      weight_a_r <= i_weight_a;
+      weight_b_r <= i_weight_b;
       backward_r <= i_backward;
       policy_r <= i_policy;
       thresh_r <= i_conf_thresh;
@@ -421,18 +427,16 @@ module fst_plan_proj
       .o_rdata(colo_rdata)
   );
 
-  // Winner or hole, scaled to displacements toward A and B
+  // Winner or hole, scaled to displacements toward A and B with the faded weights
   always_ff @(posedge i_clk) begin
-    logic [16:0] weight_b;
-    weight_b = 17'h10000 - 17'(phase_r);
     if (state_r == F_PICK) begin
       pick_r <= land_rdata.landed ? land_rdata.blk : colo_rdata;
     end
     if (state_r == F_MUL) begin
-      prod_ax_r <= scale(pick_r.vx, 17'(phase_r));
-      prod_ay_r <= scale(pick_r.vy, 17'(phase_r));
-      prod_bx_r <= scale(pick_r.vx, weight_b);
-      prod_by_r <= scale(pick_r.vy, weight_b);
+      prod_ax_r <= scale(pick_r.vx, weight_a_r);
+      prod_ay_r <= scale(pick_r.vy, weight_a_r);
+      prod_bx_r <= scale(pick_r.vx, weight_b_r);
+      prod_by_r <= scale(pick_r.vy, weight_b_r);
     end
     if (state_r == F_SCALE) begin
       vec_r.ax <= -DISP_W'((prod_ax_r + 27'sd2048) >>> 12);
