@@ -1,7 +1,7 @@
 # Forestay-FRC build and test entry points
 BUILD ?= build
 BUILDS := default minimal
-UNITS := axi_master tcache interp plan
+UNITS := axi_master tcache interp plan swin me
 JOBS ?= $(shell nproc)
 
 PARAMS_default :=
