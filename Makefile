@@ -11,7 +11,7 @@ SHELL := bash
 export TMPDIR := /tmp
 export JOBS
 
-.PHONY: all ci lint elab test test-unit test-model test-top mutants mutants-draw perf quality synth pnr clean
+.PHONY: all ci lint elab test test-unit test-model test-top mutants mutants-draw perf perf-me perf-vec quality synth pnr clean
 .PHONY: $(UNITS:%=test-unit-%)
 
 all: ci
@@ -79,9 +79,18 @@ mutants:
 mutants-draw:
 	@bash dv/mutants/draw.sh
 
-# One 3840x2160 pair: cycles and read bytes per interpolated frame
+# One 3840x2160 pair: cycles and read bytes per interpolated frame, zero vectors
 perf:
 	@TB_DIR=$(BUILD)/tb bash dv/run_tests.sh default perf_4k
+
+# 3840x2160 pairs with estimated vectors: field time and estimation traffic, and the
+# interpolated frame time and tile reads (not run by CI)
+SEQ_4K := $(BUILD)/tb/seq4k
+
+perf-me perf-vec:
+	python3 dv/gen/fst_seqgen.py $(SEQ_4K) --list dv/tests/cases/sequences_4k.list >/dev/null
+	@SEQ_DIR=$(abspath $(SEQ_4K)) TB_DIR=$(BUILD)/tb bash dv/run_tests.sh default \
+	  $(if $(filter perf-me,$@),perf_me_4k,perf_4k_vec)
 
 # Luma PSNR of the model on the generated sequences, against minterpolate (not run by CI)
 quality:
