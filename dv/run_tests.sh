@@ -41,7 +41,7 @@ fi
 # caller has rendered them already (SEQ_READY)
 export SEQ_DIR=${SEQ_DIR:-$tb/seq}
 rm -f "$tb/seqgen.failed"
-if grep -q '^\(blend_\|ingest_\(still\|pan\|scene_cut\)_\)' "$selected" && [ -z "${SEQ_READY:-}" ]; then
+if grep -q '^\(blend_\|me_\|ingest_\(still\|pan\|scene_cut\)_\)' "$selected" && [ -z "${SEQ_READY:-}" ]; then
   {
     python3 dv/gen/fst_seqgen.py "$SEQ_DIR" >"$tb/seqgen.log" 2>&1 || {
       echo "sequence generation failed, see $tb/seqgen.log"

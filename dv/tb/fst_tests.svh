@@ -176,7 +176,7 @@ class fst_test_reg_reset extends fst_test;
     if (cycles == 0 || longint'(cycles) > env.ctl.cycle - reset_end + 4)
       tb_error($sformatf(
                "CYCLE_COUNT %0d, about %0d cycles since reset", cycles, env.ctl.cycle - reset_end));
-    for (logic [CSR_ADDR_W-1:0] addr = REG_SAD_EN_COUNT; addr <= REG_WR_BYTES; addr += 4)
+    for (logic [CSR_ADDR_W-1:0] addr = REG_SAD_EN_COUNT; addr <= REG_RD_BYTES_PLAN; addr += 4)
       expect_reg(addr, 0);
     expect_reg(REG_FRAME_STAT, 0);
     expect_reg(REG_FRAME_SAD, 0);
@@ -397,6 +397,7 @@ class fst_test_reg_unmapped extends fst_test;
         REG_RD_BYTES_SWIN,
         REG_RD_BYTES_FIELD,
         REG_WR_BYTES,
+        REG_RD_BYTES_PLAN,
         REG_FRAME_STAT,
         REG_FRAME_SAD
     };
@@ -426,7 +427,7 @@ class fst_test_reg_unmapped extends fst_test;
         12'h0FC,
         12'h114,
         12'h13C,
-        12'h164,
+        12'h168,
         12'h17C,
         12'h188,
         12'h200,
