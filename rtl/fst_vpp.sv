@@ -317,6 +317,7 @@ module fst_vpp
   for (genvar f = 0; f < NUM_FIELDS; f++) begin : g_field
     fst_vcomp_t [COLUMN_ROWS-1:0] col_vx;
     fst_vcomp_t [COLUMN_ROWS-1:0] col_vy;
+    logic [COLUMN_ROWS-1:0] col_static;
 
     fst_vpp_ring #(
         .MAX_WIDTH(MAX_WIDTH),
@@ -336,24 +337,26 @@ module fst_vpp
     for (genvar r = 0; r < COLUMN_ROWS; r++) begin : g_row
       assign col_vx[r] = ring_rdata[f][r].vx;
       assign col_vy[r] = ring_rdata[f][r].vy;
+      assign col_static[r] = ring_rdata[f][r].static_block;
       assign unused_field_bits[f][r] = ring_rdata[f][r].field;
     end
 
     fst_vpp_median u_median (
-        .i_clk  (gclk),
-        .i_rst_n(i_rst_n),
-        .i_valid(med_in_valid_r),
-        .i_emit (med_in_emit_r),
-        .i_col  (med_in_col_r),
-        .i_vx   (col_vx),
-        .i_vy   (col_vy),
-        .i_raw  ('{static_block: ring_rdata[f][MID].static_block, sad: ring_rdata[f][MID].sad}),
-        .o_valid(med_valid[f]),
-        .o_col  (med_out_col[f]),
-        .o_vx   (med_vx[f]),
-        .o_vy   (med_vy[f]),
-        .o_raw  (med_raw[f]),
-        .o_busy (med_field_busy[f])
+        .i_clk   (gclk),
+        .i_rst_n (i_rst_n),
+        .i_valid (med_in_valid_r),
+        .i_emit  (med_in_emit_r),
+        .i_col   (med_in_col_r),
+        .i_vx    (col_vx),
+        .i_vy    (col_vy),
+        .i_static(col_static),
+        .i_raw   ('{static_block: ring_rdata[f][MID].static_block, sad: ring_rdata[f][MID].sad}),
+        .o_valid (med_valid[f]),
+        .o_col   (med_out_col[f]),
+        .o_vx    (med_vx[f]),
+        .o_vy    (med_vy[f]),
+        .o_raw   (med_raw[f]),
+        .o_busy  (med_field_busy[f])
     );
   end
 
