@@ -19,12 +19,12 @@ module fst_tcache_fill
     input logic [1:0][AXI_ADDR_W-1:0] i_base,
     input logic [1:0][  STRIDE_W-1:0] i_stride,
 
-    // Misses from the lookup, one per side and cycle
-    input  logic [1:0]              i_miss_valid,
-    input  logic [1:0][TSLOT_W-1:0] i_miss_slot,
-    input  logic [1:0][ SIZE_W-1:0] i_miss_row,
-    input  logic [1:0][ TCOL_W-1:0] i_miss_col,
-    input  logic [1:0][        2:0] i_miss_reads,
+    // Misses from the lookup, one per side and row parity and cycle, at 2 * side + parity
+    input  logic [3:0]              i_miss_valid,
+    input  logic [3:0][TSLOT_W-1:0] i_miss_slot,
+    input  logic [3:0][ SIZE_W-1:0] i_miss_row,
+    input  logic [3:0][ TCOL_W-1:0] i_miss_col,
+    input  logic [3:0][        2:0] i_miss_reads,
     output logic                    o_idle,
 
     // Tile read client
@@ -67,12 +67,12 @@ module fst_tcache_fill
   } route_t;
 
   // Miss queues
-  logic  [1:0] queue_valid;
-  logic  [1:0] queue_pop;
-  miss_t [1:0] queue_head;
-  logic  [1:0] queue_full;
+  logic  [3:0] queue_valid;
+  logic  [3:0] queue_pop;
+  miss_t [3:0] queue_head;
+  logic  [3:0] queue_full;
 
-  for (genvar side = 0; side < 2; side++) begin : g_queue
+  for (genvar stream = 0; stream < 4; stream++) begin : g_queue
     miss_t queue_in;
     /* verilator lint_off UNUSEDSIGNAL */
     // Level and empty duplicate o_full and o_valid
@@ -81,10 +81,10 @@ module fst_tcache_fill
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign queue_in = '{
-            slot: i_miss_slot[side],
-            row: i_miss_row[side],
-            col: i_miss_col[side],
-            reads: i_miss_reads[side]
+            slot: i_miss_slot[stream],
+            row: i_miss_row[stream],
+            col: i_miss_col[stream],
+            reads: i_miss_reads[stream]
         };
 
     fst_fifo #(
@@ -93,13 +93,13 @@ module fst_tcache_fill
     ) u_queue (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_push (i_miss_valid[side]),
+        .i_push (i_miss_valid[stream]),
         .i_wdata(queue_in),
-        .o_full (queue_full[side]),
-        .i_pop  (queue_pop[side]),
-        .o_rdata(queue_head[side]),
+        .o_full (queue_full[stream]),
+        .i_pop  (queue_pop[stream]),
+        .o_rdata(queue_head[stream]),
         .o_empty(empty),
-        .o_valid(queue_valid[side]),
+        .o_valid(queue_valid[stream]),
         .o_level(level)
     );
   end
@@ -120,7 +120,7 @@ module fst_tcache_fill
   logic [AXI_ADDR_W-1:0] issue_addr_r;
   logic [1:0] issue_read_r;
   logic [1:0] issue_last_r;
-  logic prefer_b_r;
+  logic [1:0] turn_r;
 
   logic req_valid_r;
   fst_rd_req_t req_r;
@@ -130,7 +130,8 @@ module fst_tcache_fill
   logic issue_take;
   logic m2_take;
   logic m1_take;
-  logic pick_side;
+  logic [1:0] pick;
+  logic pick_any;
 
   logic [TILE_IDS-1:0][CNT_W-1:0] id_cnt_r;
   logic [TILE_IDS-1:0] id_room;
@@ -145,11 +146,21 @@ module fst_tcache_fill
   assign m2_take = !m2_valid_r || issue_take;
   assign m1_take = !m1_valid_r || m2_take;
 
+  // Streams in turn, starting after the one served last
   always_comb begin
-    pick_side = queue_valid[1] && (!queue_valid[0] || prefer_b_r);
+    pick = turn_r;
+    pick_any = 1'b0;
+    for (int k = 3; k >= 0; k--) begin
+      logic [1:0] stream;
+      stream = turn_r + 2'(k);
+      if (queue_valid[stream]) begin
+        pick = stream;
+        pick_any = 1'b1;
+      end
+    end
     queue_pop = '0;
-    if (m1_take && |queue_valid) begin
-      queue_pop[pick_side] = 1'b1;
+    if (m1_take && pick_any) begin
+      queue_pop[pick] = 1'b1;
     end
   end
 
@@ -158,12 +169,12 @@ module fst_tcache_fill
       m1_valid_r <= 1'b0;
       m2_valid_r <= 1'b0;
       issue_valid_r <= 1'b0;
-      prefer_b_r <= 1'b0;
+      turn_r <= '0;
     end else begin
       if (m1_take) begin
-        m1_valid_r <= |queue_valid;
-        if (|queue_valid) begin
-          prefer_b_r <= !pick_side;
+        m1_valid_r <= pick_any;
+        if (pick_any) begin
+          turn_r <= pick + 1'b1;
         end
       end
       if (m2_take) begin
@@ -177,8 +188,8 @@ module fst_tcache_fill
 
   always_ff @(posedge i_clk) begin
     if (m1_take) begin
-      m1_side_r <= pick_side;
-      m1_r <= queue_head[pick_side];
+      m1_side_r <= pick[1];
+      m1_r <= queue_head[pick];
     end
     if (m2_take) begin
       m2_side_r <= m1_side_r;
@@ -346,10 +357,10 @@ module fst_tcache_fill
   a_resp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     resp_valid_r |-> resp_r.id < AXI_ID_W'(TILE_IDS) && route_valid[resp_id]);
-  for (genvar side = 0; side < 2; side++) begin : g_queue_checks
+  for (genvar stream = 0; stream < 4; stream++) begin : g_queue_checks
     a_queue_room :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_miss_valid[side] |-> !queue_full[side]);
+      i_miss_valid[stream] |-> !queue_full[stream]);
   end
   for (genvar id = 0; id < TILE_IDS; id++) begin : g_id_checks
     a_id_cap :

@@ -60,6 +60,7 @@ module fst_tcache_tags
   logic [SLOTS-1:0] ready_r;
   logic [SLOTS-1:0] bad_r;
   logic [SLOTS-1:0][PIN_W-1:0] pin_r;
+  logic [SLOTS-1:0] pinned_r;
   logic [SLOTS-1:0][2:0] pending_r;
   logic [WAY_W-1:0] rotate_r;
 
@@ -136,7 +137,7 @@ module fst_tcache_tags
       way_valid[w] = valid_r[{i_look_set, WAY_W'(w)}] || (pending_way && update_alloc_r);
       way_bad = bad_r[{i_look_set, WAY_W'(w)}] && !(pending_way && update_alloc_r);
       way_match[w] = way_valid[w] && !way_bad && (tag_word[w] == i_look_tag);
-      way_unpinned[w] = pin_r[{i_look_set, WAY_W'(w)}] == '0 && !pending_way;
+      way_unpinned[w] = !pinned_r[{i_look_set, WAY_W'(w)}] && !pending_way;
     end
   end
 
@@ -209,13 +210,15 @@ module fst_tcache_tags
     end
   end
 
-  // Way state
+  // Way state. A pinned flag per slot is kept beside the count, so the compare selects one
+  // bit per way instead of a whole count.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
       ready_r <= '0;
       bad_r <= '0;
       pin_r <= '0;
+      pinned_r <= '0;
       pending_r <= '0;
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
@@ -228,6 +231,7 @@ module fst_tcache_tags
         done = i_done && (i_done_slot == TSLOT_W'(s));
         pin_nxt = pin_r[s] + PIN_W'(inc) - PIN_W'(dec);
         pin_r[s] <= pin_nxt;
+        pinned_r[s] <= pin_nxt != '0;
         if (inc && update_alloc_r) begin
           valid_r[s] <= 1'b1;
           ready_r[s] <= 1'b0;
@@ -292,6 +296,8 @@ module fst_tcache_tags
     end
   end
 
+  a_pinned_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pinned_r == pinned);
   a_commit_possible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_commit |-> i_look_valid && (o_hit || o_free));

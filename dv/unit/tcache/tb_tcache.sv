@@ -319,6 +319,8 @@ module tb_tcache
 
   // Taps clamped at the left, right, top and bottom edge
   int off_edge[4] = '{0, 0, 0, 0};
+  // Parts with a neighbour lane and co-located pixels outside the own taps on both sides
+  int full_lane_parts = 0;
   int error_beats = 0;
 
   function automatic void check_lane(string name, fst_side_taps_t taps, fst_plan_frame_t f,
@@ -405,6 +407,9 @@ module tb_tcache
       fail($sformatf("neighbour weights %h expected %h", got.nbr_weight, weight));
     if (got.temporal_weight != f.temporal_weight) fail("temporal weight");
     if (got.own.mode != r.mode || got.own.side != r.side) fail("own mode or side");
+    if (nbr_en && r.colo_en && !f.lone && !(r.own.ax >= 0 && r.own.ax < 16 && r.own.ay >= 0 &&
+        r.own.ay < 16) && !(r.own.bx >= 0 && r.own.bx < 16 && r.own.by >= 0 && r.own.by < 16))
+      full_lane_parts++;
     for (int side = 0; side < 2; side++) begin
       fst_disp_t own_x;
       fst_disp_t own_y;
@@ -442,6 +447,29 @@ module tb_tcache
       end
     end
   endfunction
+
+  // A cache that makes no progress for this long is reported as stuck
+  longint idle_cycles = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || (tap_valid && tap_ready) || exp_q.size() == 0) begin
+      idle_cycles = 0;
+    end else if (tap_ready || !tap_valid) begin
+      idle_cycles++;
+      if (idle_cycles == 200_000) begin
+        fail($sformatf(
+             "no tap beat for %0d cycles, %0d beats expected, %0d reads in flight, %0d open parts, %0d misses",
+             idle_cycles,
+             exp_q.size(),
+             in_flight,
+             u_tc.open_r,
+             u_tc.misses_r
+             ));
+        $display("TEST %s FAILED with %0d errors", test_name, errors);
+        $finish;
+      end
+    end
+  end
 
   // Tap sink
   int beats = 0;
@@ -489,11 +517,21 @@ module tb_tcache
   int way_waits = 0;
   int miss_full_cycles = 0;
   int bad_drops = 0;
+  longint pending_cycles = 0;
+  longint pending_reads = 0;
+  int max_wait_level = 0;
 
+  // Reads in flight, averaged over the cycles in which the cache has misses outstanding
   always @(posedge clk) begin
     if (rst_n) begin
-      if (u_tc.s1_valid_r && !(&u_tc.side_ok)) way_waits++;
+      if (u_tc.s1_valid_r && !(&u_tc.look_ok)) way_waits++;
       if (u_tc.misses_r == 5'(MAX_MISSES)) miss_full_cycles++;
+      if (int'(u_tc.u_data.wait_level) > max_wait_level)
+        max_wait_level = int'(u_tc.u_data.wait_level);
+      if (u_tc.misses_r != 0) begin
+        pending_cycles++;
+        pending_reads += in_flight;
+      end
     end
   end
 
@@ -570,6 +608,73 @@ module tb_tcache
         end
         rec_q.push_back(r);
         expect_record(r, idx);
+      end
+    end
+  endtask
+
+  // Records of a block vector field as the planner builds them: neighbour zones wherever
+  // the neighbour block's vector differs, corner beats in the two rows at each block row edge.
+  // A band of lines can be sent several times over, so that its tiles stay in the cache.
+  task automatic send_field(fst_plan_frame_t f, int range_x16, int range_y16, int first_line,
+                            int lines, int passes);
+    int idx;
+    int blocks_x;
+    int blocks_y;
+    fst_vec_t field[][];
+    idx = next_frame_idx++;
+    blocks_x = int'(f.width) / 16;
+    blocks_y = (int'(f.height) + 15) / 16;
+    field = new[blocks_y];
+    for (int by = 0; by < blocks_y; by++) begin
+      field[by] = new[blocks_x];
+      for (int bx = 0; bx < blocks_x; bx++) begin
+        field[by][bx].ax = fst_disp_t'(int'($urandom_range(2 * range_x16)) - range_x16);
+        field[by][bx].ay = fst_disp_t'(int'($urandom_range(2 * range_y16)) - range_y16);
+        field[by][bx].bx = fst_disp_t'(int'($urandom_range(2 * range_x16)) - range_x16);
+        field[by][bx].by = fst_disp_t'(int'($urandom_range(2 * range_y16)) - range_y16);
+      end
+    end
+    for (int pass = 0; pass < passes; pass++) begin
+      for (int line = 0; line < lines; line++) begin
+        int y;
+        int by;
+        int row;
+        y   = first_line + line;
+        by  = y / 16;
+        row = y % 16;
+        for (int bx = 0; bx < blocks_x; bx++) begin
+          fst_plan_rec_t r;
+          r = '0;
+          r.frame = f;
+          r.sof = pass == 0 && line == 0 && bx == 0;
+          r.eol = bx == blocks_x - 1;
+          r.eof = r.eol && pass == passes - 1 && line == lines - 1;
+          r.x = SIZE_W'(16 * bx);
+          r.y = SIZE_W'(y);
+          r.own = field[by][bx];
+          r.mode = fst_mode_e'(1 + $urandom_range(4));
+          r.side = SIDE_BOTH;
+          r.colo_en = $urandom_range(1);
+          if (bx > 0 && field[by][bx-1] != r.own) begin
+            r.left_en = 1'b1;
+            r.left = field[by][bx-1];
+          end
+          if (bx < blocks_x - 1 && field[by][bx+1] != r.own) begin
+            r.right_en = 1'b1;
+            r.right = field[by][bx+1];
+          end
+          if (row < 2 && by > 0 && field[by-1][bx] != r.own) begin
+            r.vert_en = 1'b1;
+            r.vert = field[by-1][bx];
+          end
+          if (row >= 14 && by < blocks_y - 1 && field[by+1][bx] != r.own) begin
+            r.vert_en = 1'b1;
+            r.vert = field[by+1][bx];
+          end
+          r.vert_weight = (row == 0 || row == 15) ? 4'd3 : 4'd1;
+          rec_q.push_back(r);
+          expect_record(r, idx);
+        end
       end
     end
   endtask
@@ -714,8 +819,12 @@ module tb_tcache
     w = (MAX_WIDTH < 640) ? MAX_WIDTH : 640;
     send_ctx(w, 64, 1, 0, 30000);
     first_beat_cycle = -1;
+    pending_cycles = 0;
+    pending_reads = 0;
     wait_idle(4_000_000);
     rate_pair = real'(w * 64 / 4) / real'(last_beat_cycle - first_beat_cycle + 1);
+    $display("perf: zero vectors, %0.1f reads in flight while misses pend",
+             real'(pending_reads) / real'(pending_cycles));
     send_ctx(w, 64, 1, 1, 0);
     first_beat_cycle = -1;
     wait_idle(4_000_000);
@@ -725,10 +834,65 @@ module tb_tcache
     $display("perf: pair %0.3f beats/cycle, lone %0.3f beats/cycle, max reads in flight %0d",
              rate_pair, rate_lone, max_in_flight);
     $display("perf: cycles with 16 misses in flight %0d", miss_full_cycles);
+    $display("perf: largest wait FIFO level %0d", max_wait_level);
     if (rate_pair < 0.68) fail("pair frame below 0.68 beats per cycle");
     if (rate_lone < 0.95) fail("lone frame below 0.95 beats per cycle");
     if (max_in_flight < 55) fail("fewer than 55 reads in flight");
     if (miss_full_cycles == 0) fail("16 misses never in flight");
+    perf_field(w);
+  endtask
+
+  // Random block vectors. A whole frame is bound by the reads, so the tap rate is measured on
+  // a band of lines sent eight times over, where every beat after the first pass hits.
+  task automatic perf_field(int w);
+    fst_plan_frame_t f;
+    longint start;
+    int beats_before;
+    int reads_before;
+    real cycles_per_beat;
+    real band_cycles_per_beat;
+    real reads_per_cycle;
+    real avg_in_flight;
+    int band_parts;
+    int full_parts;
+    use_plan = 0;
+    f = random_frame(w, 64, 0);
+    beats_before = beats;
+    reads_before = reads_total;
+    pending_cycles = 0;
+    pending_reads = 0;
+    first_beat_cycle = -1;
+    start = cycle;
+    send_field(f, 48 * 16, 24 * 16, 0, 64, 1);
+    wait_idle(4_000_000);
+    cycles_per_beat = real'(last_beat_cycle - first_beat_cycle + 1) / real'(beats - beats_before);
+    reads_per_cycle = real'(reads_total - reads_before) / real'(last_beat_cycle - start + 1);
+    avg_in_flight   = real'(pending_reads) / real'(pending_cycles);
+    $display(
+        "perf: field frame %0d parts, %0.3f cycles per part, %0.1f bytes read per cycle, %0.1f reads in flight while misses pend",
+        beats - beats_before, cycles_per_beat, 64.0 * reads_per_cycle, avg_in_flight);
+    if (avg_in_flight < 48.0) fail("fewer than 48 reads in flight on average while misses pend");
+
+    f = random_frame(w, 64, 0);
+    beats_before = beats;
+    send_field(f, 4 * 16, 2 * 16, 24, 16, 8);
+    band_parts = exp_q.size();
+    // The first pass fills the cache, so the rate is taken over the last seven
+    while (beats - beats_before < band_parts / 8) @(posedge clk);
+    beats_before = beats;
+    full_parts = full_lane_parts;
+    first_beat_cycle = cycle;
+    wait_idle(4_000_000);
+    band_cycles_per_beat = real'(last_beat_cycle - first_beat_cycle + 1) /
+        real'(beats - beats_before);
+    full_parts = full_lane_parts - full_parts;
+    $display(
+        "perf: hitting band %0d parts, %0d with both lanes and co-located pixels, %0.3f cycles per part",
+        beats - beats_before, full_parts, band_cycles_per_beat);
+    if (full_parts * 5 < beats - beats_before)
+      fail("fewer than a fifth of the band's parts read both lanes and co-located pixels");
+    // A part whose own and neighbour windows are both new needs two lookups on one row parity
+    if (band_cycles_per_beat > 1.15) fail("hitting band above 1.15 cycles per part");
   endtask
 
   task automatic test_vec(int frames_count, int range16, int zone_pct);
