@@ -3,6 +3,8 @@
 # the units' RTL, half from control files and half from datapath files, and each line gets
 # the first operator of the fixed list below that applies to it. Existing rows are kept.
 #   usage: draw.sh [COUNT] [SEED]
+# CONTROL and DATAPATH, when set, replace the file lists, so a unit's share is drawn from its
+# own files in the landing where its tests first pass.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 count=${1:-30}
@@ -11,6 +13,8 @@ table=dv/mutants/mutants.tsv
 
 control=(rtl/fst_regs*.sv rtl/fst_sched*.sv rtl/fst_axi_*.sv rtl/fst_fifo.sv)
 datapath=(rtl/fst_decim*.sv rtl/fst_tcache*.sv rtl/fst_interp*.sv rtl/fst_out.sv)
+[ -z "${CONTROL:-}" ] || read -r -a control <<<"$CONTROL"
+[ -z "${DATAPATH:-}" ] || read -r -a datapath <<<"$DATAPATH"
 
 # operator list: name, sed pattern, replacement
 ops=(
@@ -45,11 +49,12 @@ draw() {
   while IFS= read -r cand && [ "$picked" -lt "$n" ]; do
     local file=${cand%%:*}; local rest=${cand#*:}; local line=${rest%%:*}; local text=${rest#*:}
     grep -q -P "^[^\t]*\t[^\t]*\t${file}\t${line}\t" "$table" && continue
+    local old new
+    old=$(printf '%s' "$text" | sed -E 's/^\s+//')
     for op in "${ops[@]}"; do
       IFS='~' read -r name from to <<< "$op"
-      if [[ "$text" == *"$from"* ]]; then
-        local old new
-        old=$(printf '%s' "$text" | sed -E 's/^\s+//')
+      # Match on the stripped text, so the fault always lands on the text it is drawn from
+      if [[ "$old" == *"$from"* ]]; then
         new=${old/"$from"/"$to"}
         printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next" "$class" "$file" "$line" "$name" \
           "$old" "$new" "none: no catching test named yet" >> "$table"
