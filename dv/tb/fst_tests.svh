@@ -1173,6 +1173,13 @@ class fst_test_counters extends fst_test;
       if (c == 0) for (int id = 0; id < 4; id++) expected += env.mem.reads_accepted[id] * 64;
       else expected = env.mem.reads_accepted[c+3] * 64;
       read_reg(counters[c], value);
+
+      // ID 7 is shared by the estimator and the planner, which have a counter each
+      if (c == 4) begin
+        logic [31:0] plan;
+        read_reg(REG_RD_BYTES_PLAN, plan);
+        value += plan;
+      end
       if (value != 32'(expected))
         tb_error($sformatf(
                  "counter %03h: %0d bytes, the memory delivered %0d", counters[c], value, expected
@@ -1195,6 +1202,7 @@ class fst_test_counters extends fst_test;
       tb_error($sformatf("CYCLE_COUNT %0d after clear", cycles));
     for (int c = 0; c < 5; c++) expect_reg(counters[c], 0);
     expect_reg(REG_WR_BYTES, 0);
+    expect_reg(REG_RD_BYTES_PLAN, 0);
     expect_reg(REG_INTERP_EN_COUNT, 0);
     expect_reg(REG_SAD_EN_COUNT, 0);
   endtask

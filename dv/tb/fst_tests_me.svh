@@ -388,6 +388,10 @@ class fst_test_me extends fst_test_video;
     endcase
     start_stream();
 
+    // Noise pairs are low, so the fallback would fade their vectors below the tile cap. The
+    // test needs full displacements, so the fallback is turned off.
+    if (kind == "noise_cap") write_ok(REG_FALLBACK_CTRL, 32'hA040_2000);
+
     if (reset_during_estimation) begin
       run_reset();
       return;
