@@ -266,6 +266,7 @@ class fst_env;
 
   // Default settings for a stream
   task setup_stream();
+    logic [31:0] setting;
     posted = 0;
     posting_done = 0;
     stream_done = 0;
@@ -279,6 +280,10 @@ class fst_env;
     reg_write_ok(REG_WS_BASE, cfg.ws_base);
     reg_write_ok(REG_OUT_PERIOD, cfg.out_period);
     reg_write_ok(REG_IRQ_ENABLE, 32'h1 << IRQ_OUT_FRAME);
+
+    // Output settings from the command line, to run a test with a unit's option turned off
+    if ($value$plusargs("POWER_CTRL=%h", setting)) reg_write_ok(REG_POWER_CTRL, setting);
+    if ($value$plusargs("FALLBACK_CTRL=%h", setting)) reg_write_ok(REG_FALLBACK_CTRL, setting);
   endtask
 
   // Writes the frame settings that differ from the last post, then the descriptor
