@@ -1,6 +1,6 @@
 // Interpolator: turns each tap beat into four output pixels, or a corner pair into one beat.
 // Bilinear samples of both lanes on A and B feed the per-block mode and the overlap blend in
-// a free-running six-stage pipeline on a gated clock, and lone beats bypass it through a
+// a free-running eight-stage pipeline on a gated clock, and lone beats bypass it through a
 // small copy FIFO. Backpressure is handled with credits: a beat is taken only when the output
 // FIFO has room for it and every beat already in flight, so no stage ever stalls.
 module fst_interp
@@ -27,7 +27,7 @@ module fst_interp
     output logic o_dp_en
 );
 
-  localparam int unsigned LATENCY = 6;
+  localparam int unsigned LATENCY = 8;
   localparam int unsigned NUM_LANES = 2;
   localparam int unsigned LANE_OWN = 0;
   localparam int unsigned LANE_NBR = 1;
@@ -132,7 +132,7 @@ module fst_interp
   end
 
   // A stage register loads from the stage before it, so the clock runs while any beat that
-  // needs arithmetic is at the input or in the stages before the last.
+  // needs arithmetic is at the input or in stages 1 to 7.
   assign dp_need = (accept && !i_tap.lone) || |stage_busy;
   assign gate_en = dp_need || !i_gate_en;
   assign o_dp_en = gate_en;
@@ -222,8 +222,8 @@ module fst_interp
     end
   end
 
-  // Mode, stages 4 and 5
-  fst_pix_t [NUM_LANES-1:0][PIX_PER_BEAT-1:0] lane_value;
+  // Mode, stages 4 to 7
+  fst_pix_t [NUM_LANES-1:0][PIX_PER_BEAT-1:0] lane_s7;
 
   fst_interp_mode #(
       .CMF_EN   (CMF_EN),
@@ -237,10 +237,10 @@ module fst_interp
       .i_weight(block_r[3].weight),
       .i_mode  (block_r[3].mode),
       .i_side  (block_r[3].side),
-      .o_value (lane_value)
+      .o_value (lane_s7)
   );
 
-  // Overlap blend, stage 6
+  // Overlap blend, stage 8
   fst_pix_t [PIX_PER_BEAT-1:0] blend_pix;
 
   fst_interp_blend u_blend (
@@ -248,8 +248,8 @@ module fst_interp
       .i_valid        (valid_r[LATENCY-1] && !control_r[LATENCY-1].lone),
       .i_corner_first (control_r[LATENCY-1].corner_first),
       .i_corner_second(control_r[LATENCY-1].corner_second),
-      .i_own          (lane_value[LANE_OWN]),
-      .i_nbr          (lane_value[LANE_NBR]),
+      .i_own          (lane_s7[LANE_OWN]),
+      .i_nbr          (lane_s7[LANE_NBR]),
       .i_nbr_weight   (nbr_weight_r[LATENCY-1]),
       .o_pix          (blend_pix)
   );

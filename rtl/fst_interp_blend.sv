@@ -56,24 +56,21 @@ module fst_interp_blend
 
     assign own_weight = WEIGHT_ONE - horizontal_weight - vertical_weight;
 
-    // Neighbour weights are 0, 1 or 3, so their products take two bits
     for (genvar c = 0; c < NUM_CHAN; c++) begin : g_chan
-      chan_t own;
-      term_t own_term;
-      term_t horizontal_term;
-      term_t vertical_term;
-      chan_t pix_r;
+      term_t own_term_r;
+      term_t horizontal_term_r;
+      term_t vertical_term_r;
 
-      assign own = i_own[k][CHAN_W*c+:CHAN_W];
-      assign own_term = own * own_weight;
-      assign horizontal_term = horizontal[CHAN_W*c+:CHAN_W] * horizontal_weight[1:0];
-      assign vertical_term = vertical[CHAN_W*c+:CHAN_W] * vertical_weight[1:0];
-
+      // Products
       always_ff @(posedge i_clk) begin
-        pix_r <= CHAN_W'((own_term + horizontal_term + vertical_term + TERM_W'(4)) >> 3);
+        own_term_r <= TERM_W'(i_own[k][CHAN_W*c+:CHAN_W]) * TERM_W'(own_weight);
+        horizontal_term_r <= TERM_W'(horizontal[CHAN_W*c+:CHAN_W]) * TERM_W'(horizontal_weight);
+        vertical_term_r <= TERM_W'(vertical[CHAN_W*c+:CHAN_W]) * TERM_W'(vertical_weight);
       end
 
-      assign o_pix[k][CHAN_W*c+:CHAN_W] = pix_r;
+      // Sum and round
+      assign o_pix[k][CHAN_W*c+:CHAN_W] = CHAN_W'((own_term_r + horizontal_term_r +
+                                                   vertical_term_r + TERM_W'(4)) >> 3);
     end
   end
 
