@@ -7,60 +7,68 @@ targets that are missed, then weaknesses found by tests, runs or reasoning.
 Not built
 ---------
 
-* Search-window buffer, motion estimator and vector post-processor: not built, so no pair
-  has a field set and every output frame at the top level is a zero-vector blend or a copy.
-* The planner's field path (projection, tile cap, mode choice, neighbour vectors) is built
-  and passes its unit testbench, but no top-level test reaches it until the estimator writes
-  fields.
 * Film cadence detection, lock and repeat merging: not built. The decimator's repeat flag is
-  computed but nothing acts on it, so the locked-cadence slot case and the locked 3:2 stream
-  with an ingest error are not covered.
-* Reliability fallback and power manager: not built. ``FALLBACK_CTRL`` and ``POWER_CTRL``
-  bits 1 and 2 have no effect, ``SAD_EN_COUNT`` stays 0, and each unit gates its own clock.
-* The static map is written by the decimator but not read by the planner.
-* Coverage and formal targets are not part of CI yet, because not every unit runs at the top
-  level. No one-expression forms of the assertions exist for SymbiYosys.
+  computed and reported, but nothing acts on it, so ``CADENCE_CTRL`` has no effect, film is
+  interpolated as video, and the locked-film cases of the plan review (R1, R6 with film, E5)
+  are not covered.
+* ``POWER_CTRL`` bit 1 (static blocks copied from A) is in the specification and the model,
+  but the planner does not yet mark static blocks for the copy path, so with the bit set the
+  block interpolates static blocks. Tests that rely on the copy are not in the suite.
+* Coverage and formal are not part of CI yet. One-expression forms of the top-level and
+  scheduler invariants exist for SymbiYosys, and a bounded proof of the scheduler's slot
+  ownership was run outside the repository, but no ``make formal`` target exists.
 
 Targets
 -------
 
-* Luma PSNR of at least 32 dB in 90 % of interpolated frames: 5 % (10 of 182) measured by
-  ``make quality``, because without the estimator every interpolated frame is a linear blend.
-* Mean PSNR at most 1 dB below minterpolate in mci mode: 19.1 to 33.0 dB against 26.2 to
-  41.3 dB per sequence (``make quality``), for the same reason.
-* Field time, estimation traffic and the power targets cannot be measured before the
-  estimator and power manager exist.
-* 400 MHz timing: ``make synth`` on the full-size default build gave a worst WC setup slack of
-  −2402 ps in ``fst_tcache``, on a net from one register to the write address of 128 RAM
-  macros and on a lookup net with fanout 137. This is before placement and buffering; every
-  other unit meets with 875 ps or more. Only one attempt has been made.
-* ``make pnr`` has not completed on the current RTL. One run on an earlier minimal 320x180
-  build, without the tile cache and planner, showed no setup violation after global routing
-  and one hold violation of −0.019 ps at the fast corner, and was stopped during detailed
-  routing.
+* Luma PSNR of at least 32 dB in 90 % of interpolated frames: 156 of 227 frames (68 %) with
+  ``make quality`` at the register reset values. This was the first attempt (static blocks
+  left out of the vector median). With the fallback off and ``ME_THRESH`` at 64 the model
+  reaches 169 of 227 (74 %). The losses are on the testsrc2 pans, where flat static blocks
+  surround moving edges, and on ``noise_320``, which no interpolation can predict.
+* Mean PSNR at most 1 dB below minterpolate in mci mode: met on 16 of the 20 sequence and
+  rate pairs that have a minterpolate figure (``make quality``). Missed on
+  ``testsrc2_frac_640`` at 24 Hz (29.9 dB against 35.9 dB) and 60 Hz (38.8 against 40.1),
+  ``sprites_320`` at 60 Hz (38.1 against 39.8) and ``testsrc2_range_320`` at 60 Hz (24.7
+  against 32.4).
+* One interpolated 3840x2160 frame in 3.2 M cycles with estimated vectors: 3,399,820 cycles
+  for the panned pair at α = 1/2 (``make perf-vec``, before the tile cache's two-lane rework,
+  which has not been measured there). The sprite pair took 3.08 and 3.10 M cycles. The
+  zero-vector frame takes 3,030,492 cycles (``make perf``).
+* Power: the share of cycles with the SAD array and interpolator enables low on still content
+  and locked 3:2 film has not been measured, because no test drives those streams and cadence
+  is not built. The plan review (R10) already shows that a full-frame film pan cannot reach
+  90 %.
+* 400 MHz timing: the estimation units meet 2,500 ps at the WC corner before placement (see
+  the README). ``fst_tcache`` after its rework has no figure, because its synthesis did not
+  finish in the time available. The last figure, on the earlier tile cache, was −2402 ps.
+* ``make pnr`` has not completed on the current RTL, and the block is larger than 40,000
+  cells, so it must go unit by unit or at reduced sizes.
 
 Weaknesses
 ----------
 
-* The tile cache delivers one lane per cycle. A beat with a neighbour lane takes one more
-  cycle and one whose co-located pixels are not among its own taps another, which with
-  varied vector fields may cost about 1.8 cycles per beat, past the 3.2 M cycle target.
-  Zero-vector beats run at one per cycle.
-* ``fst_tcache`` keeps a 256-entry wait FIFO of 1,513-bit parts in flops, outside the RAM
-  wrappers, which synthesis mocks as one row, so its area and timing are not measured.
+* The tile cache keeps three copies of its data per side (own lane, neighbour lane and
+  co-located pixels), 384 KB at full size against the 128 KB of the plan, so that a beat
+  reads both lanes and the co-located pixels in one cycle.
+* A tile whose read failed stays in use for its run of consecutive parts before it is
+  dropped. Results for an address that fails on every read are unchanged, and a one-time
+  failure leaves the affected pixels undefined as the specification allows.
 * ``fst_interp`` maps to about 111,000 ASAP7 cells and cannot be reduced by the frame-size
-  parameters, so a layout of the whole block must go unit by unit.
-* The decimator's previous-plane reads are capped at 4 outstanding, so ingest with a previous
-  frame runs 7 to 24 % slower than without one at narrow widths.
+  parameters.
+* The search-window unit test also passes with the loader's ring limit raised by eight
+  lines, which lets it overwrite the top of the current window. It needs a case that holds a
+  row until the loader reaches its limit and then reads the window's top lines.
+* The decimator's previous-plane reads are capped at 4 outstanding, so ingest with a
+  previous frame runs 7 to 24 % slower than without one at narrow widths.
 * The planner's check pass over the field adds about 81,000 cycles before the first record of
-  a 3840x2160 interpolated frame (estimated, not run). A one-time error in its second pass
-  gives zero records for that beat and is not tested.
+  a 3840x2160 interpolated frame (estimated, not run). A one-time error in its second pass is
+  not tested.
+* The estimation traffic of 1.080 bytes per input pixel from ``make perf-me`` was read before
+  the planner's field reads had their own counter, so it includes about 0.03 bytes of them.
+* The tile-cache testbench has no cycle-limit plusarg, so a tile-cache mutant that hangs runs
+  to its longest wait.
 * The top-level scoreboard reads each output frame record while the stream sink holds the new
   frame's first beat, so it relies on the next frame not starting before that; a record
   overwritten before it is read fails the test with an explicit error.
-* The strict-timing check of the output records has not been seen failing in a run; it rests
-  on a reading of the model's code.
 * One mutant is waived as equivalent (``dv/mutants/mutants.tsv`` gives the reason).
-* ``make ci`` took 63 minutes on 8 cores against an aim of ten, mostly in ``mutants``: each
-  top-level mutant rebuilds the testbench, and a tile-cache mutant that hangs runs every
-  tile-cache unit test to its cycle watchdog.

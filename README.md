@@ -7,12 +7,13 @@ AXI4-Lite port, and streams 120 Hz output on a 128-bit AXI4-Stream at four pixel
 The design targets one 400 MHz clock on ASAP7.
 
 ```
- AXI4-Lite, irq ── fst_regs ── fst_sched ───────── stage contexts, start and done
+ AXI4-Lite, irq ── fst_regs ── fst_sched ── fst_fallback ── stage contexts, start and done
                                    │
  ingest          fst_decim ────────┤ luma plane, block statistics, scene cut
- estimation      (not built: every pair is interpolated with zero vectors)
+ estimation      fst_swin ── fst_me (fst_sad_array) ── fst_vpp ── final fields
  interpolation   fst_plan ── fst_tcache ── fst_interp ── fst_out ── AXI4-Stream
  memory          fst_axi_master (8 IDs, 64 reads, 8 writes) ── AXI4 master
+ power           fst_pwr and each unit's own clock gate
 ```
 
 The specification is [doc/interface.rst](doc/interface.rst): ports, registers, descriptor and
@@ -24,12 +25,13 @@ or failing.
 ## What works
 
 Everything below runs at the top level under the testbench and is compared bit for bit
-with the C reference model.
+with the C reference model: every workspace write (luma planes, statistics, frame records,
+vector fields and pair records), every output frame record and every output pixel.
 
 - AXI4-Lite register block with independent AW and W acceptance, every register of the
   map, output settings committed at output frame start, the four-deep descriptor queue with
   its SLVERR rejects, sticky errors with first-error capture, W1C interrupts, the output
-  frame record, the retire counter and the cycle and traffic counters.
+  frame record, the retire counter and the cycle, enable and traffic counters.
 - Frame scheduler with the five-slot free list, PTS normalization (wrap, non-increasing
   timestamps, discontinuities above `PTS_GAP`), the 16.16 output timeline with a sequential
   phase divider, repeat with hold for a late frame or a pause, size boundaries and in-order
@@ -37,19 +39,27 @@ with the C reference model.
 - Luma decimator reading even rows only, writing the half-resolution plane, block
   statistics, static map and frame record, with scene-cut and repeat flags and the
   bad-frame rules for read and write errors.
-- Interpolation path for pairs without a field set: planner, set-associative tile cache
-  with pinning, 16 misses in flight, edge clamping, read-error zeroing and per-frame tag
-  invalidation, the interpolator with all five modes, sides and overlap blending (the modes
-  and overlap are exercised by the unit testbench, since no vectors exist yet at the top
-  level), and the AXI4-Stream output.
+- Search-window buffer with a 64-line ring per plane in eight even/odd-word banks, one 8x8
+  candidate or half of a 10x10 refinement region per cycle, edge clamping.
+- Motion estimator with forward and backward field engines sharing one 64-PE SAD array:
+  seven predictors (zero, temporal, four spatial, update), the adaptive early-termination
+  threshold, the main-path grid, the 4/2/1 step search, half-sample refinement at full
+  resolution, static-block skipping and the per-row candidate budget.
+- Vector post-processor with the data-reuse 3x3 vector median (static blocks left out), the
+  forward/backward consistency check, occlusion classes, confidences and the pair record.
+- Interpolation path: projection planner with the field path, tile cap and mode choice,
+  set-associative tile cache delivering both vector lanes and the co-located pixels of a beat
+  in one cycle, the interpolator with all five modes, sides and overlap blending, and the
+  AXI4-Stream output.
+- Reliability fallback: fade level per output frame from the pair's confidence, cut frames
+  shown as a repeat of the nearer frame, faded displacements.
+- Power settings: clock gates per unit, skipping of phase-zero repeats, and the SAD-array and
+  interpolator enable counters.
 - AXI4 master with per-ID caps, tile-cache priority, per-ID in-order routing and error
   capture.
 
-The planner's field path (projection onto the output grid, the per-row tile cap, mode choice
-and neighbour vectors) is built and passes its unit testbench, but no top-level test reaches
-it until the estimator writes fields. Not built yet: the search-window buffer, motion
-estimator, vector post-processor, cadence detection, the fallback and the power manager. The
-full list is in the known issues.
+Not built yet: film cadence detection and lock, and the copy of static blocks under
+`POWER_CTRL` bit 1. The full list is in the known issues.
 
 ## Layout
 
@@ -58,7 +68,7 @@ full list is in the known issues.
 | `rtl/` | SystemVerilog RTL, one module per file, file lists `fst_default.f` and `fst_minimal.f` |
 | `dv/tb/` | Class-based top-level testbench for Verilator |
 | `dv/model/` | Bit-exact C reference model, called through DPI-C |
-| `dv/unit/` | Unit testbenches of the AXI master and storage, the planner, the tile cache and the interpolator |
+| `dv/unit/` | Unit testbenches of the AXI master and storage, the planner, the tile cache, the interpolator, the search window with the SAD array, and the estimator |
 | `dv/gen/`, `dv/tests/cases/` | Sequence generators and test inputs written by the project |
 | `dv/mutants/` | Deliberate one-line RTL faults and the tests that catch them |
 | `syn/` | Lint waivers, elaboration check, synthesis and layout scripts |
@@ -80,26 +90,45 @@ make ci
 
 It runs `lint` (Verilator `-Wall` and slang on both builds), `elab` (Yosys through
 read_slang on both builds, failing on a latch outside the clock-gate wrapper, a combinational
-loop, or an undriven or multiply driven net), `test` (C model self-test, unit testbenches and
+loop, or an undriven or multiply driven net), `test` (C model self-tests, unit testbenches and
 top-level tests on both builds, with assertions on and random initial state) and `mutants`.
-Tools used: Verilator 5.052, slang, Yosys with read_slang, gcc, Python 3 with NumPy, and
-ffmpeg from Debian.
+Three streams run at once: lint, elab, the model and the unit tests in turn; the top-level
+tests of both builds; and the mutants. Each part keeps its log in `build/ci/`, and the last
+line sums every part's counts. Tools used: Verilator 5.052, slang, Yosys with read_slang, gcc,
+Python 3 with NumPy, and ffmpeg from Debian.
 
 ## Results
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Cycles per interpolated 3840x2160 frame (zero vectors) | ≤ 3.2 M | 3,014,348 | `make perf` |
-| Reads per interpolated frame (zero vectors) | ≤ 2.5 frames | 1.99 frames (66.35 MB) | `make perf` |
-| Luma PSNR ≥ 32 dB | 90 % of frames | 5 % (10 of 182), zero-vector blend | `make quality` |
-| Mean PSNR against minterpolate mci | ≤ 1 dB below | 19.1 to 33.0 dB against 26.2 to 41.3 dB | `make quality` |
-| Both fields of a 60 Hz pair | ≤ 6.5 M cycles | not measured, no estimator | |
-| Estimation traffic | ≤ 1.5 B per input pixel | not measured, no estimator | |
-| SAD array and interpolator enables low on still and locked film | ≥ 90 % of cycles | not measured, no power manager | |
-| Worst WC setup slack at 2.5 ns, full size, before placement | ≥ 0 ps | −2402 ps in `fst_tcache` (macro write-address fanout), other units +875 ps or more | `make synth` |
+| Both fields of a 3840x2160 60 Hz pair (panned testsrc2) | ≤ 6.5 M cycles | 1,368,819 | `make perf-me` |
+| Estimation traffic, 3840x2160 | ≤ 1.5 B per input pixel | 1.080 (the decimator's even-row read, 2.000, on its own line) | `make perf-me` |
+| Cycles per interpolated 3840x2160 frame, estimated vectors | ≤ 3.2 M | 3,399,820 (pan at α = 1/2), 3.08 M and 3.10 M (sprites), before the tile cache's two-lane rework | `make perf-vec` |
+| Tile reads per interpolated frame, estimated vectors | ≤ 2.5 frames | 2.11 (pan), 2.02 (sprites) | `make perf-vec` |
+| Cycles per interpolated 3840x2160 frame, zero vectors | ≤ 3.2 M | 3,030,492 | `make perf` |
+| Luma PSNR ≥ 32 dB | 90 % of frames | 68 % (156 of 227) | `make quality` |
+| Mean PSNR against minterpolate mci | ≤ 1 dB below | met on 16 of the 20 sequence and rate pairs that have a minterpolate figure | `make quality` |
+| SAD array and interpolator enables low on still and locked film | ≥ 90 % of cycles | not measured | |
 
-`make synth` and `make pnr` run the OpenROAD flow for ASAP7 outside CI and take tens of
-minutes; `make pnr` has not completed on the current RTL. The perf figures come from one run
-of the `perf_4k` test against the 400 ns memory model
-with no stalls. They describe the zero-vector path only; motion vectors add neighbour and
-co-located tap cycles and tile overfetch.
+The perf figures come from single runs against the 400 ns memory model with no stalls. The
+quality figures are the C model's, which the top-level tests match bit for bit on the first
+frames of each sequence.
+
+Synthesis before placement, ASAP7 WC corner at 2,500 ps, one unit at a time
+(`UNITS=<unit> bash syn/synth.sh <folder>`):
+
+| Unit | Build | Worst slack | Cells | RAM macros |
+| --- | --- | --- | --- | --- |
+| `fst_sad_array` | both | +102 ps | 9,137 | none |
+| `fst_swin` | both | +50 ps | 82,951 | 256 |
+| `fst_me` | default | +574 ps | 47,366 | 24 |
+| `fst_me` | minimal | +610 ps | 40,325 | 12 |
+| `fst_vpp` | default | +1 ps | 45,218 | 54 |
+| `fst_vpp` | minimal | +53 ps | 28,523 | 27 |
+| `fst_interp` | default | 0 ps | 145,371 | none |
+
+The worst paths of `fst_sad_array`, `fst_swin`, `fst_vpp` and `fst_interp` run from an input
+port into a clock-gate latch, which borrows time; their register-to-register slack is about
++900 ps or more. `fst_tcache` has no current figure (see the known issues). The whole block
+is far above 40,000 cells, so `make pnr` must take it unit by unit, and it has not completed
+on the current RTL.
