@@ -392,6 +392,10 @@ class fst_test_me extends fst_test_video;
     // test needs full displacements, so the fallback is turned off.
     if (kind == "noise_cap") write_ok(REG_FALLBACK_CTRL, 32'hA040_2000);
 
+    // The blocks with different vertical vectors show in the pairs at phase 0, which skip
+    // repeats would turn into copies of A
+    if (kind == "wide_3840") write_ok(REG_POWER_CTRL, 32'h3);
+
     if (reset_during_estimation) begin
       run_reset();
       return;
