@@ -139,6 +139,9 @@ module fst_frc_top
   logic sad_clk_en;
   logic sad_en;
   logic me_clk;
+  logic rec_valid;
+  logic rec_ready;
+  fst_plan_rec_t rec;
   logic me_busy;
   logic plan_clk;
 
@@ -257,7 +260,7 @@ module fst_frc_top
       .i_me_busy     (me_busy),
       .o_me_clk      (me_clk),
       .i_plan_valid  (ofr_valid),
-      .i_plan_busy   (!ofr_ready),
+      .i_plan_busy   (!ofr_ready || rec_valid),
       .o_plan_clk    (plan_clk),
       .i_sad_clk_en  (sad_clk_en),
       .i_interp_dp_en(interp_dp_en),
@@ -437,9 +440,6 @@ module fst_frc_top
   );
 
   // Planner and tile cache
-  logic rec_valid;
-  logic rec_ready;
-  fst_plan_rec_t rec;
 
   fst_plan #(
       .BIDIR_EN (BIDIR_EN),
