@@ -73,7 +73,8 @@ First review
      - The search window cannot return unaligned candidates or the 10x10 refinement region.
      - medium
      - Even and odd 16-byte words per line bank.
-     - Not yet covered (search window not built).
+     - ``swin`` unit test (reads at every horizontal offset mod 16 and at both vertical
+       window limits, one per cycle), ``me`` unit test (refinement regions).
    * - R10
      - The power target cannot hold on locked film with full-frame motion.
      - high
@@ -99,20 +100,21 @@ Second review
      - high
      - Records are split into parts that never need more tiles of one set than there are
        ways, consumed in order.
-     - ``tcache`` unit test (every way pinned). Non-zero vectors at the top level: not yet
-       covered.
+     - ``tcache`` unit test (every way pinned) and the top-level ``me_wide_3840`` test
+       (3840 wide, 16,384-byte stride, blocks with different vertical vectors).
    * - S2
      - Vectors are scaled but stay on the input frame's block grid, so moving edges land in
        the wrong blocks at α = 0.4.
      - high
      - The planner projects each field onto the output block grid at phase α.
-     - Not yet covered (no field sets before the estimator).
+     - ``plan`` unit test, and the top-level ``me_pan_*``, ``me_sprites_60_320`` and
+       ``me_occlusion_320`` tests with estimated fields.
    * - S3
      - Blocks with unrelated vertical motion make tiles be fetched several times, far past
        the traffic and cycle targets.
      - high
      - A cap on tiles added per block row, counted from vectors alone.
-     - Not yet covered (no field sets before the estimator).
+     - ``plan`` unit test and the top-level ``me_noise_cap`` test.
    * - S4
      - After a pause the last frame is never shown, and a repeat needs a frame that may
        have been retired.
