@@ -70,6 +70,7 @@ module fst_plan
   logic skip_copy;
   fst_mode_e policy_r;
   logic [7:0] thresh_r;
+  logic skip_static_r;
   logic proj_busy;
   logic emit_busy;
   logic blk_valid;
@@ -84,6 +85,7 @@ module fst_plan
   fst_mode_e plan_mode;
   fst_side_e plan_side;
   logic plan_colo;
+  logic plan_copy;
   logic field_rec_valid;
   fst_plan_rec_t field_rec;
   logic [AXI_ADDR_W-1:0] field_base;
@@ -96,9 +98,11 @@ module fst_plan
   // With skip repeats a pair at phase 0 is a copy of A, as a frame shown alone
   assign skip_copy = i_ofr_ctx.ocfg.skip_repeat && i_ofr_ctx.phase == '0;
 
-  // Zero vectors for LONE, NO_FIELD and BAD frames, policies 6 and 7 and skipped repeats
+  // Zero vectors for LONE, NO_FIELD and BAD frames, policies 6 and 7 and skipped repeats.
+  // Policy 6 still reads the field when static blocks are skipped, for their static bits.
   assign use_field = !i_ofr_ctx.flags[OFLAG_NO_FIELD] && !i_ofr_ctx.flags[OFLAG_BAD]
-      && !i_ofr_ctx.flags[OFLAG_LONE] && i_ofr_ctx.ocfg.mode != MODE_BLEND
+      && !i_ofr_ctx.flags[OFLAG_LONE]
+      && (i_ofr_ctx.ocfg.mode != MODE_BLEND || i_ofr_ctx.ocfg.skip_static)
       && i_ofr_ctx.ocfg.mode != MODE_REPEAT && !skip_copy;
   assign zero_start = (ofr_hs && !use_field) || (scan_r && scan_done && scan_err);
   assign field_start = scan_r && scan_done && !scan_err;
@@ -203,6 +207,7 @@ module fst_plan
       fade_r <= FADE_FULL - i_ofr_ctx.blend_level;
       policy_r <= i_ofr_ctx.ocfg.mode;
       thresh_r <= i_ofr_ctx.ocfg.conf_thresh;
+      skip_static_r <= i_ofr_ctx.ocfg.skip_static;
     end
   end
 
@@ -267,6 +272,7 @@ module fst_plan
       .i_rows       (CNT_W'((frame_r.height + 12'd15) >> 4)),
       .i_policy     (policy_r),
       .i_conf_thresh(thresh_r),
+      .i_skip_static(skip_static_r),
       .o_busy       (proj_busy),
       .i_blk_valid  (blk_valid),
       .o_blk_ready  (blk_ready),
@@ -279,7 +285,8 @@ module fst_plan
       .o_plan_vec   (plan_vec),
       .o_plan_mode  (plan_mode),
       .o_plan_side  (plan_side),
-      .o_plan_colo  (plan_colo)
+      .o_plan_colo  (plan_colo),
+      .o_plan_copy  (plan_copy)
   );
 
   fst_plan_emit #(
@@ -299,6 +306,7 @@ module fst_plan
       .i_plan_mode(plan_mode),
       .i_plan_side(plan_side),
       .i_plan_colo(plan_colo),
+      .i_plan_copy(plan_copy),
       .o_rec_valid(field_rec_valid),
       .i_rec_ready(i_rec_ready),
       .o_rec      (field_rec)

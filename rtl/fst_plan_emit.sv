@@ -29,6 +29,7 @@ module fst_plan_emit
     input  fst_mode_e             i_plan_mode,
     input  fst_side_e             i_plan_side,
     input  logic                  i_plan_colo,
+    input  logic                  i_plan_copy,
 
     // Plan records
     output logic          o_rec_valid,
@@ -41,6 +42,7 @@ module fst_plan_emit
     fst_mode_e mode;
     fst_side_e side;
     logic colo;
+    logic copy;
   } plan_t;
 
   logic run_r;
@@ -171,7 +173,13 @@ module fst_plan_emit
   plan_t plan_wdata;
 
   assign own_addr   = pre_r ? col_r : col_r + 1'b1;
-  assign plan_wdata = '{vec: i_plan_vec, mode: i_plan_mode, side: i_plan_side, colo: i_plan_colo};
+  assign plan_wdata = '{
+      vec: i_plan_vec,
+      mode: i_plan_mode,
+      side: i_plan_side,
+      colo: i_plan_colo,
+      copy: i_plan_copy
+  };
 
   for (genvar s = 0; s < 4; s++) begin : g_slot
     logic re;
@@ -226,15 +234,18 @@ module fst_plan_emit
       rec_r.mode <= right_r.mode;
       rec_r.side <= right_r.side;
       rec_r.colo_en <= right_r.colo;
-      if (inflight_col_r != '0 && own_vec_r != right_r.vec) begin
+      rec_r.copy <= right_r.copy;
+
+      // A copied block has no zones of its own, its neighbours blend with it as usual
+      if (inflight_col_r != '0 && own_vec_r != right_r.vec && !right_r.copy) begin
         rec_r.left_en <= 1'b1;
         rec_r.left <= own_vec_r;
       end
-      if (has_right && own_rdata.vec != right_r.vec) begin
+      if (has_right && own_rdata.vec != right_r.vec && !right_r.copy) begin
         rec_r.right_en <= 1'b1;
         rec_r.right <= own_rdata.vec;
       end
-      if (inflight_vert_r && vert_vec != right_r.vec) begin
+      if (inflight_vert_r && vert_vec != right_r.vec && !right_r.copy) begin
         rec_r.vert_en <= 1'b1;
         rec_r.vert_weight <= inflight_weight_r;
         rec_r.vert <= vert_vec;

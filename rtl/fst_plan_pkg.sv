@@ -55,6 +55,7 @@ package fst_plan_pkg;
     fst_mode_e mode;
     fst_side_e side;
     logic colo_en;
+    logic copy;
     logic left_en;
     fst_vec_t left;
     logic right_en;

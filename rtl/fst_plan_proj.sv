@@ -29,13 +29,14 @@ module fst_plan_proj
     input  logic      [  CNT_W-1:0] i_rows,
     input  fst_mode_e               i_policy,
     input  logic      [        7:0] i_conf_thresh,
+    input  logic                    i_skip_static,
     output logic                    o_busy,
 
     // Block records in raster order
     input  logic        i_blk_valid,
     output logic        o_blk_ready,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Bits 23:18 of a field record are zero
+    // Bits 23:19 of a field record are zero
     input  logic [31:0] i_blk,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -48,7 +49,8 @@ module fst_plan_proj
     output fst_vec_t              o_plan_vec,
     output fst_mode_e             o_plan_mode,
     output fst_side_e             o_plan_side,
-    output logic                  o_plan_colo
+    output logic                  o_plan_colo,
+    output logic                  o_plan_copy
 );
 
   // A block lands at most BACK rows above and AHEAD rows below its own row. Without the
@@ -73,6 +75,7 @@ module fst_plan_proj
     comp_t vy;
     fst_class_e cls;
     logic [7:0] conf;
+    logic static_block;
   } blk_t;
 
   typedef struct packed {
@@ -168,6 +171,7 @@ module fst_plan_proj
   logic backward_r;
   fst_mode_e policy_r;
   logic [7:0] thresh_r;
+  logic skip_static_r;
   logic [CNT_W-1:0] projected_r;
   logic [CNT_W-1:0] finished_r;
   logic [COL_W-1:0] col_r;
@@ -200,7 +204,12 @@ module fst_plan_proj
   logic wins;
 
   // Finalization path
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Copies take the static bit of the block at the output block's own position, not the winner's
   blk_t pick_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic colo_static_r;
+  logic zero_r;
   prod_t prod_ax_r;
   prod_t prod_ay_r;
   prod_t prod_bx_r;
@@ -212,7 +221,9 @@ module fst_plan_proj
   // Tile charge state
   logic [1:0] try_r;
   fst_vec_t cand;
+  logic cand_zero;
   fst_vec_t left_vec_r;
+  logic left_zero_r;
   span_t [1:0] span_r;
   logic [1:0][TCOLS-1:0] charged_r;
   logic [1:0][TCOLS-1:0][SIZE_W-1:0] low_r;
@@ -310,22 +321,25 @@ module fst_plan_proj
       backward_r <= i_backward;
       policy_r <= i_policy;
       thresh_r <= i_conf_thresh;
+      skip_static_r <= i_skip_static;
     end
   end
 
-  // Source block, with vectors held inside the largest search range
+  // Source block, with vectors held inside the largest search range. Under policy 6 every
+  // vector is zero and the field gives only the static bits.
   always_ff @(posedge i_clk) begin
     if (state_r == P_TAKE && i_blk_valid) begin
       comp_t vx;
       comp_t vy;
-      vx = limit(i_blk[7:0], RANGE_X);
-      vy = limit(i_blk[15:8], RANGE_Y);
+      vx = (policy_r == MODE_BLEND) ? '0 : limit(i_blk[7:0], RANGE_X);
+      vy = (policy_r == MODE_BLEND) ? '0 : limit(i_blk[15:8], RANGE_Y);
       land_vx_r  <= vx;
       land_vy_r  <= vy;
       blk_r.vx   <= backward_r ? -vx : vx;
       blk_r.vy   <= backward_r ? -vy : vy;
       blk_r.cls  <= fst_class_e'(i_blk[17:16]);
       blk_r.conf <= i_blk[31:24];
+      blk_r.static_block <= i_blk[18];
     end
   end
 
@@ -431,6 +445,7 @@ module fst_plan_proj
   always_ff @(posedge i_clk) begin
     if (state_r == F_PICK) begin
       pick_r <= land_rdata.landed ? land_rdata.blk : colo_rdata;
+      colo_static_r <= colo_rdata.static_block;
     end
     if (state_r == F_MUL) begin
       prod_ax_r <= scale(pick_r.vx, weight_a_r);
@@ -444,8 +459,12 @@ module fst_plan_proj
       vec_r.bx <= DISP_W'((prod_bx_r + 27'sd2048) >>> 12);
       vec_r.by <= DISP_W'((prod_by_r + 27'sd2048) >>> 12);
     end
+    if (state_r == F_SCALE) begin
+      zero_r <= pick_r.vx == '0 && pick_r.vy == '0;
+    end
     if (state_r == C_DECIDE && !(over && try_r != 2'd2)) begin
-      vec_r <= cand;
+      vec_r  <= cand;
+      zero_r <= cand_zero;
     end
   end
 
@@ -453,9 +472,18 @@ module fst_plan_proj
   // vector is always taken.
   always_comb begin
     case (try_r)
-      2'd0: cand = vec_r;
-      2'd1: cand = left_vec_r;
-      default: cand = '0;
+      2'd0: begin
+        cand = vec_r;
+        cand_zero = zero_r;
+      end
+      2'd1: begin
+        cand = left_vec_r;
+        cand_zero = left_zero_r;
+      end
+      default: begin
+        cand = '0;
+        cand_zero = 1'b1;
+      end
     endcase
   end
 
@@ -519,7 +547,8 @@ module fst_plan_proj
       end
     end
     if (state_r == F_MODE) begin
-      left_vec_r <= vec_r;
+      left_vec_r  <= vec_r;
+      left_zero_r <= zero_r;
     end
   end
 
@@ -589,6 +618,10 @@ module fst_plan_proj
   assign o_plan_slot = finished_r[1:0];
   assign o_plan_col  = col_r;
   assign o_plan_vec  = vec_r;
+
+  // Skip static blocks: the block at the output block's own position is static and the final
+  // vector, not only its faded displacements, is zero
+  assign o_plan_copy = skip_static_r && colo_static_r && zero_r;
 
 `ifndef SYNTHESIS
   a_start_idle :

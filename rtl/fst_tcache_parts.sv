@@ -117,7 +117,7 @@ module fst_tcache_parts
     raw.sof = rec_r.sof && beat_r == 2'd0;
     raw.eol = rec_r.eol && beat_r == 2'd3;
     raw.eof = rec_r.eof && beat_r == 2'd3;
-    raw.lone = frame_r.lone;
+    raw.lone = frame_r.lone || rec_r.copy;
     raw.corner_first = corner && !corner_second_r;
     raw.corner_second = corner && corner_second_r;
     raw.temporal_weight = frame_r.temporal_weight;
@@ -141,9 +141,9 @@ module fst_tcache_parts
       own_y = (side == 1) ? rec_r.own.by : rec_r.own.ay;
       nbr_x = (side == 1) ? nbr.bx : nbr.ax;
       nbr_y = (side == 1) ? nbr.by : nbr.ay;
-      side_en = (side == 0) || !frame_r.lone;
+      side_en = (side == 0) || !raw.lone;
       own_at_colo = own_x >= 0 && own_x < 16 && own_y >= 0 && own_y < 16;
-      raw.colo_sep[side] = side_en && (rec_r.colo_en || frame_r.lone) && !own_at_colo;
+      raw.colo_sep[side] = side_en && (rec_r.colo_en || raw.lone) && !own_at_colo;
 
       raw.lane[side][LANE_OWN].en = side_en;
       raw.lane[side][LANE_OWN].x = raw_t'({px, 4'h0}) + raw_t'(own_x);
