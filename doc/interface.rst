@@ -351,7 +351,7 @@ Access types are RO (read only), RW, W1C (write one to clear) and WO (write only
      - ``POWER_CTRL``
      - RW
      - output
-     - 0x7
+     - 0x3
      - [0] clock gating, [1] skip static blocks, [2] skip repeats
    * - 0x100
      - ``OUT_COUNT``

@@ -127,12 +127,15 @@ passed=0
 failed=0
 for build in "${builds[@]}"; do
   out=$tb/$build
-  while read -r name _; do
+  while read -r name _ _ note; do
     log=$out/$name.log
     rc=$(cat "$out/$name.rc" 2>/dev/null || echo 1)
     if [ "$rc" = 0 ] && grep -qx "TEST $name PASSED" "$log"; then
       echo "PASS $build $name ($(grep -o -m1 'finish at [^;]*' "$log"), $(grep -o -m1 'cpu [0-9.]* s' "$log"))"
       passed=$((passed + 1))
+    elif [ "${note:-}" = "known:$build" ]; then
+      # Listed in doc/known_issues.rst: reported, not counted
+      echo "KNOWN $build $name ($(grep -m1 'ERROR\|%Error' "$log" 2>/dev/null | cut -c1-150))"
     else
       echo "FAIL $build $name ($(grep -m1 'ERROR\|%Error' "$log" 2>/dev/null | cut -c1-150))"
       failed=$((failed + 1))

@@ -288,7 +288,7 @@ module fst_regs
       ocfg_r.fb_high <= 8'd160;
       ocfg_r.gate_en <= 1'b1;
       ocfg_r.skip_static <= 1'b1;
-      ocfg_r.skip_repeat <= 1'b1;
+      ocfg_r.skip_repeat <= 1'b0;
     end else begin
       if (wr_sel(wr_go, wr_word, REG_OUT_PERIOD)) begin
         ocfg_r.period <= wr_data;

@@ -256,7 +256,7 @@
 #define FST_OUT_PERIOD_RESET       0x02EE0000u
 #define FST_MODE_CTRL_RESET        0x00008000u
 #define FST_FALLBACK_CTRL_RESET    0xA0402001u
-#define FST_POWER_CTRL_RESET       0x00000007u
+#define FST_POWER_CTRL_RESET       0x00000003u
 
 /* Register access */
 static inline uint32_t fst_read(volatile void *base, uint32_t offset)

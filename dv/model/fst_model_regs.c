@@ -117,7 +117,7 @@ void fst_regs_reset(void) {
   fst_m.out_period = 750u << 16;
   fst_m.mode_ctrl = 128u << 8;
   fst_m.fallback_ctrl = 1u | (32u << 8) | (64u << 16) | (160u << 24);
-  fst_m.power_ctrl = 7;
+  fst_m.power_ctrl = 3;
   bits_reset(&irq_bits, (1u << NUM_IRQ) - 1);
   bits_reset(&err_bits, (1u << NUM_ERR) - 1);
   err_first_state = ERR_FIRST_KNOWN;

@@ -252,7 +252,7 @@ static void test_skip_repeat(void) {
     start_run(3, 1500);
     fill_frame(2, 100, 1, 1, 300);
     wr(0x0C4, (128u << 8) | 3u);
-    if (power) wr(0x0CC, 0x3);
+    wr(0x0CC, power ? 0x3u : 0x7u);
     post_run(3, 1500);
     set_pairs(0, 4080, 2);
     next_output();

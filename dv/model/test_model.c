@@ -111,7 +111,7 @@ static void test_registers(void) {
       {0x0C0, 750u << 16, 0xFFFFFFFF},
       {0x0C4, 128u << 8, 0xFF07},
       {0x0C8, 1 | (32u << 8) | (64u << 16) | (160u << 24), 0xFFFFFF01},
-      {0x0CC, 7, 0x7},
+      {0x0CC, 3, 0x7},
   };
   static const unsigned int unmapped[] = {0x028, 0x03C, 0x05C, 0x0A0, 0x0D0, 0x114,
                                           0x168, 0x188, 0x200, 0xFFC, 0x02B};

@@ -166,7 +166,7 @@ class fst_test_reg_reset extends fst_test;
     expect_reg(REG_OUT_PERIOD, RST_OUT_PERIOD);
     expect_reg(REG_MODE_CTRL, 32'h0000_8000);
     expect_reg(REG_FALLBACK_CTRL, 32'hA040_2001);
-    expect_reg(REG_POWER_CTRL, 32'h7);
+    expect_reg(REG_POWER_CTRL, 32'h3);
     expect_reg(REG_OUT_COUNT, 0);
     expect_reg(REG_OUT_SEQ, 0);
     expect_reg(REG_OUT_PHASE, 0);
