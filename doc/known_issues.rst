@@ -11,9 +11,6 @@ Not built
   computed and reported, but nothing acts on it, so ``CADENCE_CTRL`` has no effect, film is
   interpolated as video, and the locked-film cases of the plan review (R1, R6 with film, E5)
   are not covered.
-* ``POWER_CTRL`` bit 1 (static blocks copied from A) is in the specification and the model,
-  but the planner does not yet mark static blocks for the copy path, so with the bit set the
-  block interpolates static blocks. Tests that rely on the copy are not in the suite.
 * Coverage and formal are not part of CI yet. One-expression forms of the top-level and
   scheduler invariants exist for SymbiYosys, and a bounded proof of the scheduler's slot
   ownership was run outside the repository, but no ``make formal`` target exists.
@@ -47,6 +44,14 @@ Targets
 
 Weaknesses
 ----------
+
+* ``POWER_CTRL`` bit 2 (skip repeats) resets to 0. With it set, the ``tile_error``,
+  ``tile_once_error`` and ``me_tile_error`` tests show one 64-byte group of pixels in one
+  output frame that differs from the model, on both builds and with either tile cache; the
+  cause has not been found. With the bit at its reset value these tests pass.
+* ``me_noise_cap`` fails on the minimal build (listed as ``known:minimal`` in
+  ``dv/tests/top_tests.list``): without the backward field the noise pair's vectors stay
+  under the planner's tile cap, so the test's own premise, a substituted block, does not hold.
 
 * The tile cache keeps three copies of its data per side (own lane, neighbour lane and
   co-located pixels), 384 KB at full size against the 128 KB of the plan, so that a beat

@@ -53,13 +53,13 @@ vector fields and pair records), every output frame record and every output pixe
   AXI4-Stream output.
 - Reliability fallback: fade level per output frame from the pair's confidence, cut frames
   shown as a repeat of the nearer frame, faded displacements.
-- Power settings: clock gates per unit, skipping of phase-zero repeats, and the SAD-array and
-  interpolator enable counters.
+- Power settings: clock gates per unit (the power manager adds the estimator's and the
+  planner's), static blocks copied from A with the interpolator datapath gated, phase-zero
+  repeats as copies, and the SAD-array and interpolator enable counters.
 - AXI4 master with per-ID caps, tile-cache priority, per-ID in-order routing and error
   capture.
 
-Not built yet: film cadence detection and lock, and the copy of static blocks under
-`POWER_CTRL` bit 1. The full list is in the known issues.
+Not built yet: film cadence detection and lock. The full list is in the known issues.
 
 ## Layout
 
