@@ -34,7 +34,8 @@ ops=(
 )
 
 [ -f "$table" ] || printf 'id\tclass\tfile\tline\toperator\told\tnew\ttest\n' > "$table"
-next=$(($(wc -l < "$table")))
+# Ids keep counting past rows that left the table
+next=$(($(tail -n +2 "$table" | cut -f1 | tr -d M | sort -n | tail -1 | sed 's/^0*//') + 1))
 
 candidates() {
   # file:line:text of logic lines: no comments, declarations, assertions or blank lines
