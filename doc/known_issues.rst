@@ -73,6 +73,8 @@ Weaknesses
   the planner's field reads had their own counter, so it includes about 0.03 bytes of them.
 * The tile-cache testbench has no cycle-limit plusarg, so a tile-cache mutant that hangs runs
   to its longest wait.
+* ``make ci`` took about 20 minutes on 8 cores in one run of ``.ci/run``. It has not been
+  timed on a 2-core machine, where it must finish within two hours.
 * The top-level scoreboard reads each output frame record while the stream sink holds the new
   frame's first beat, so it relies on the next frame not starting before that; a record
   overwritten before it is read fails the test with an explicit error.

@@ -94,7 +94,8 @@ loop, or an undriven or multiply driven net), `test` (C model self-tests, unit t
 top-level tests on both builds, with assertions on and random initial state) and `mutants`.
 Three streams run at once: lint, elab, the model and the unit tests in turn; the top-level
 tests of both builds; and the mutants. Each part keeps its log in `build/ci/`, and the last
-line sums every part's counts. Tools used: Verilator 5.052, slang, Yosys with read_slang, gcc,
+line sums every part's counts. One run of `.ci/run` on a clean clone took about 20 minutes on
+an 8-core machine; it has not been timed on 2 cores. Tools used: Verilator 5.052, slang, Yosys with read_slang, gcc,
 Python 3 with NumPy, and ffmpeg from Debian.
 
 ## Results
