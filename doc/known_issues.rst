@@ -49,10 +49,6 @@ Weaknesses
   ``tile_once_error`` and ``me_tile_error`` tests show one 64-byte group of pixels in one
   output frame that differs from the model, on both builds and with either tile cache; the
   cause has not been found. With the bit at its reset value these tests pass.
-* ``me_noise_cap`` fails on the minimal build (listed as ``known:minimal`` in
-  ``dv/tests/top_tests.list``): without the backward field the noise pair's vectors stay
-  under the planner's tile cap, so the test's own premise, a substituted block, does not hold.
-
 * The tile cache keeps three copies of its data per side (own lane, neighbour lane and
   co-located pixels), 384 KB at full size against the 128 KB of the plan, so that a beat
   reads both lanes and the co-located pixels in one cycle.
